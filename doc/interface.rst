@@ -1,0 +1,714 @@
+.. ===========================================================================
+.. interface.rst : ports, timing, algorithms, registers and OTP image
+.. ===========================================================================
+
+===========================================
+Niesen-LBIST Interface Specification
+===========================================
+
+1 Design
+========
+
+Niesen-LBIST is a STUMPS logic BIST and scan-compression controller for one
+partition. It drives 128 scan channels and four gated capture clocks,
+compacts the 128 scan outputs into a 64-bit MISR, compares signatures with
+golden values held in OTP and reports a dual-rail verdict. In manufacturing
+the same PRPG ring is a continuous-flow decompressor fed by eight tester
+inputs, and an X-tolerant compactor drives eight tester outputs.
+
+Every run goes through the key-on manager. It fences the partition's AXI4
+manager port, loads the descriptor, takes the shared shift-power token,
+switches the partition into test mode and hands the run to the pattern
+sequencer. At the end it drops test mode, resets the partition and reports
+the verdict. The run is described by one configuration record, written
+over APB or loaded from the OTP descriptor.
+
+This document is the reference for the reference model and the tests. A
+value that a test needs is given here once.
+
+2 Parameters
+============
+
+The top-level parameters are listed below.
+
+============== ============= =================================================
+Parameter      Default       Meaning
+============== ============= =================================================
+IDCODE         32'h1A5B_1001 JTAG IDCODE and the ID register value
+AXI_ID_W       4             AXI4 ID width
+AXI_ADDR_W     32            AXI4 address width
+AXI_DATA_W     64            AXI4 data width
+MAX_OUTSTAND   16            outstanding bursts per direction at the fence
+START_WDOG_RST 32'd4_000_000 start watchdog reset value, cycles
+RUN_WDOG_RST   32'd9_500_000 run watchdog reset value, cycles
+============== ============= =================================================
+
+The fixed sizes (128 channels, 64-bit ring and MISR, four domains, eight
+tester pins) are package constants of ``nsn_pkg``.
+
+3 Ports
+=======
+
+3.1 Clocks, resets and straps
+-----------------------------
+
+The clock, reset and strap ports are listed below.
+
+=============== === ============ ==============================================
+Port            Dir Width        Description
+=============== === ============ ==============================================
+i_clk           in  1            functional and capture clock, 384 MHz
+i_rst_n         in  1            block reset, active low, asynchronous assert
+                                 allowed, synchronized inside
+i_axi_rst_n     in  1            reset of the AXI4 port and the fence,
+                                 synchronized inside
+i_autostart     in  1            strap, start a run on a rising i_pwr_good
+i_otp_base      in  16           strap, OTP word address of the image
+=============== === ============ ==============================================
+
+3.2 Safety manager and power token
+----------------------------------
+
+The safety-manager and token ports are listed below. Inputs are
+asynchronous and pass a two-flop synchronizer.
+
+=============== === ===== =====================================================
+Port            Dir Width Description
+=============== === ===== =====================================================
+i_pwr_good      in  1     power good; a rising edge starts a run with autostart
+i_sm_start      in  1     level, a rising edge starts an OTP run
+i_sm_abort      in  1     level, a rising edge aborts a run
+o_done          out 1     a run has ended and its verdict is on the rails
+o_pass_rail     out 1     verdict true rail, 1 only for pass
+o_fail_rail     out 1     verdict complement rail, 0 only for pass
+o_busy          out 1     a run is in progress (from start to done)
+o_irq           out 1     interrupt, level, see IRQ_STATUS
+o_pwr_req       out 1     shift-power token request, four-phase
+i_pwr_gnt       in  1     shift-power token grant, four-phase
+=============== === ===== =====================================================
+
+The rails rest at fail, ``o_pass_rail = 0`` and ``o_fail_rail = 1``, from
+reset, while a run is pending and after every run that does not pass. They
+move to ``(1, 0)`` only when a pass is latched at the end of a run and go
+back to ``(0, 1)`` when the next run starts. A reading of ``(0, 0)`` or
+``(1, 1)`` is a fault and must be taken as fail.
+
+3.3 OTP read port
+-----------------
+
+The OTP port is synchronous to i_clk. A request is transferred in a cycle
+with ``o_otp_req`` and ``i_otp_gnt`` both high. ``o_otp_addr`` is held
+while the request waits. Responses come back in request order, at least one
+cycle after the grant, each with the word address it answers. At most two
+reads are in flight.
+
+=============== === ===== =====================================================
+Port            Dir Width Description
+=============== === ===== =====================================================
+o_otp_req       out 1     read request
+o_otp_addr      out 16    word address
+i_otp_gnt       in  1     request accepted
+i_otp_rvalid    in  1     response valid, one cycle per word
+i_otp_raddr     in  16    word address echoed with the response
+i_otp_rdata     in  39    codeword, data in [31:0], check bits in [38:32]
+=============== === ===== =====================================================
+
+A response whose address is not that of the oldest read in flight is
+dropped. The read stays in flight until a matching response arrives, so a
+response left over from before a reset is never used.
+
+3.4 APB4 target
+---------------
+
+=============== === ===== =====================================================
+Port            Dir Width Description
+=============== === ===== =====================================================
+i_psel          in  1     select
+i_penable       in  1     access phase
+i_pwrite        in  1     write
+i_paddr         in  12    byte address, bits [1:0] ignored
+i_pwdata        in  32    write data
+i_pstrb         in  4     byte strobes
+i_pprot         in  3     ignored
+o_prdata        out 32    read data
+o_pready        out 1     ready
+o_pslverr       out 1     error, valid with o_pready
+=============== === ===== =====================================================
+
+3.5 JTAG
+--------
+
+=============== === ===== =====================================================
+Port            Dir Width Description
+=============== === ===== =====================================================
+i_tck           in  1     test clock, 50 MHz, asynchronous to i_clk
+i_trst_n        in  1     test reset, asynchronous, active low
+i_tms           in  1     test mode select
+i_tdi           in  1     test data in
+o_tdo           out 1     test data out, changes on the falling edge of TCK
+o_tdo_en        out 1     TDO enable, high in Shift-DR and Shift-IR
+=============== === ===== =====================================================
+
+3.6 Scan and test control
+-------------------------
+
+=============== === ===== =====================================================
+Port            Dir Width Description
+=============== === ===== =====================================================
+o_chain_si      out 128   channel register, scan input of each chain
+i_chain_so      in  128   scan output of each chain, registered at the pin
+o_cut_clk       out 4     gated capture clock of each domain
+o_scan_en       out 4     scan enable of each domain
+o_test_mode     out 1     test mode for the X-bounding and test-point cells
+o_xb_sel        out 8     bounding select, 2 bits per source class
+o_xb_rnd        out 16    random bits for bounding
+o_tp_en         out 8     control-point group enables of the current phase
+o_tp_rnd        out 8     random activation bits for control points
+o_part_rst_n    out 1     partition reset, active low
+i_tester_si     in  8     tester inputs, registered at the pin
+o_tester_so     out 8     tester outputs, registered
+o_tester_strobe out 1     tester sampling strobe
+=============== === ===== =====================================================
+
+3.7 AXI4 fence
+--------------
+
+The fence sits between the partition's AXI4 manager port (prefix
+``part_``) and the interconnect (prefix ``ic_``). Every AXI4 signal of the
+five channels is present on both sides: AW (``id, addr, len, size, burst,
+lock, cache, prot, qos, valid, ready``), W (``data, strb, last, valid,
+ready``), B (``id, resp, valid, ready``), AR (as AW) and R (``id, data,
+resp, last, valid, ready``). Inputs from the partition are named
+``i_part_*`` and the matching outputs to the interconnect ``o_ic_*``;
+responses run the other way (``i_ic_*`` to ``o_part_*``).
+
+4 Clocks and Resets
+===================
+
+All logic except the TAP runs on i_clk. The four capture clocks are gated
+copies of i_clk produced by clock-gating cells. The shift clock is an
+enable: one i_clk pulse passes every N cycles, with N = 2, 4 or 8.
+
+Each reset is synchronized to its own clock by a two-flop synchronizer.
+Reset assertion acts at the next i_clk edge after the synchronizer, and
+reset release is seen two cycles after the pin rises.
+
+The effect of each reset alone is listed below.
+
+=============== ===============================================================
+Reset           Effect
+=============== ===============================================================
+i_rst_n         A run stops at once. The clock-gate enables return to 1
+                (clocks running), scan enable and test mode go low, the power
+                request drops, o_done is low and the rails read fail. The
+                fence keeps its state. While the reset is asserted PREADY is
+                low, no OTP request is made and TAP register accesses are
+                answered not-ready. After release the key-on manager finds
+                the fence closed or open: a closed fence is a partition left
+                in reset by the interrupted run, so the partition reset is
+                held for part_rst_cycles (reset value) and the fence opens.
+i_axi_rst_n     The fence returns to closed with no outstanding transactions
+                and sinks responses that still arrive. Outside a run the
+                key-on manager holds the partition reset for part_rst_cycles
+                and reopens the fence. A run in progress continues.
+TRST*, TLR      The TAP returns to Test-Logic-Reset with IDCODE selected. A
+                run or compression session owned by the TAP is aborted. An
+                in-system run continues.
+=============== ===============================================================
+
+The partition reset ``o_part_rst_n`` is low exactly when the fence is
+closed and acknowledged and test mode is off. It is therefore high through
+the whole test-mode window for every start source. At power-up i_axi_rst_n
+closes the fence, so the partition stays in reset until the first run ends
+or, without autostart, until the key-on manager has held it for
+part_rst_cycles and opened the fence.
+
+5 Scan Timing
+=============
+
+5.1 Shift
+---------
+
+A shift period is N i_clk cycles (the effective divide, section 8.4). In
+its first cycle, the pulse cycle, the clock-gate enable of every domain is
+1, so every chain shifts on the i_clk edge that ends the cycle. The second
+cycle is the advance cycle. The remaining N - 2 cycles are idle. Scan
+enable of every domain is high through the whole shift phase.
+
+The chain outputs ``i_chain_so`` are registered at the pin on every i_clk
+edge. On the edge that ends the pulse cycle, this pin register captures
+the chain outputs as they were before the shift. In the advance cycle the
+compactor samples the pin register, the channel register takes the next
+stimulus bit and the ring steps. The stimulus of shift edge k is therefore
+the channel register value set by the advance before it.
+
+5.2 Capture window
+------------------
+
+The capture window lies between the last shift edge of one pattern and the
+first shift edge of the next. Counted from the pulse cycle of the last
+shift edge as cycle 0, it runs as listed below.
+
+================================ ==============================================
+Cycles                           Activity
+================================ ==============================================
+1                                sample-only advance of the last shift edge
+2 to 1 + pre_settle              scan enable low in every domain, no pulse
+then per domain 0 to 3           its pulses (2, 1 or 0 cycles, clock-gate
+                                 enable 1 in each), a gap of ``gap`` cycles
+                                 between two domains that both pulse
+then post_settle cycles          scan enable still low, no pulse
+next cycle                       scan enable high, load advance
+next cycle                       pulse cycle of the first shift edge
+================================ ==============================================
+
+A reseed (section 6.5), the checkpoint snapshot and compare, the test-point
+phase change and the mask swap all take place inside the window. The pulses
+of a domain come from i_clk cycles back to back, so a double pulse is a
+launch and capture at 384 MHz. A pre_settle or post_settle of 0 is taken as
+1. The window must not exceed 9N cycles from the last shift edge to the
+next, so the pattern period is at most (L + 8) x N cycles. With N = 2,
+pre_settle 2, gap 1, post_settle 2 and double pulses in all four domains,
+the window is 18 cycles.
+
+A run executes P patterns and P + 1 shift phases. The first shift phase
+loads pattern 0 and its unload is not compacted, because the chains held
+unknown state. Shift phase p (1 <= p <= P - 1) loads pattern p and unloads
+the response to pattern p - 1. The last shift phase only unloads pattern
+P - 1. The ring keeps stepping during it, and the channel register loads
+stimulus as in any other shift phase, so the padding bits of short chains
+are defined.
+
+5.3 Unload order
+----------------
+
+Every chain shifts exactly L times per shift phase, where L is shift_len.
+Sample k (0 <= k < L) of a shift phase is the value of the last flop of the
+chain before shift edge k. For a chain of length len <= L, samples 0 to
+len - 1 are the captured bits from the last flop to the first, and samples
+len to L - 1 are stimulus bits 0 to L - 1 - len of the pattern being loaded
+in the same shift phase.
+
+6 Stimulus
+==========
+
+6.1 Ring generator
+------------------
+
+The ring ``r`` has 64 stages. At each step
+
+``r_next[i] = r[(i - 1) mod 64] ^ XOR of r[j] over the feedback pairs (i, j)``
+
+plus, in compression mode, a tester input on each injection stage. The
+feedback pairs and injection stages are in the generated table
+``rtl/nsn_tap_pkg.sv`` (generator ``rtl/gen/nsn_gen_taps.py``, which also
+writes ``dv/model/nsn_taps.json``). The generator checks with galois that
+the characteristic polynomial of the step matrix is primitive. The same
+table holds a 16-bit ring for the proofs.
+
+6.2 Phase shifter
+-----------------
+
+Channel ``c`` takes ``ps[c] = r[A[c]] ^ r[B[c]] ^ r[C[c]]`` from the table.
+The generator checks that every two channels' sequences are shifted by more
+than 2^23 ring steps in either direction.
+
+6.3 Low-toggle gate and cap
+---------------------------
+
+A 32-bit secondary LFSR ``g`` steps at every stimulus advance:
+``g_next[0] = g[31]`` and ``g_next[i] = g[i - 1] ^ (g[31] & SEC_POLY[i])``
+for i >= 1. Its polynomial and the fixed start value SEC_SEED are in the
+table. Each channel has two enable terms from the table,
+``a[c] = g[GA0[c]] ^ g[GA1[c]]`` and ``b[c] = g[GB0[c]] ^ g[GB1[c]]``.
+
+================ ============================= ===========
+Budget           Enable ``en[c]``              Group cap
+================ ============================= ===========
+50 percent       1                             16
+25 percent       a[c]                          8
+12.5 percent     a[c] & b[c]                   4
+================ ============================= ===========
+
+A channel wants to toggle when ``w[c] = en[c] & (ps[c] ^ ch[c])``, where
+``ch`` is the channel register. Each group of 16 channels (group k holds
+channels 16k to 16k + 15) keeps at most its cap of toggles per advance.
+The 4-bit rotation counter ``s`` gives the order: position m (0 to 15) of
+group k is channel ``16k + ((s + m) mod 16)``, and a wanted toggle at
+position m is kept when the number of wanted toggles at positions 0 to m
+is at most the cap. A kept toggle loads ``ps[c]``. Every other channel
+holds its value. After the advance ``s`` increments by one, modulo 16.
+
+The values used at an advance are those before it: the ring state, ``g``,
+``ch`` and ``s``. At run start and at each reseed, ``ch`` is cleared to 0,
+``g`` is set to SEC_SEED and ``s`` to 0. In compression mode the budget is
+forced to 50 percent and reads back so.
+
+6.4 Stimulus advances
+---------------------
+
+In LBIST mode a pattern takes L stimulus advances: the load advance at the
+end of the preceding capture window (or, for pattern 0, after the initial
+seed is loaded) and the advances after shift edges 0 to L - 2. The advance
+after shift edge L - 1 only samples. The ring, ``g`` and ``s`` step exactly
+at the stimulus advances, so each pattern moves the ring by L steps, and
+the last, unload-only shift phase moves it by L further steps.
+
+6.5 Seeds and reseeding
+-----------------------
+
+The seed stream delivers records of a pattern index and a 64-bit seed into
+a one-entry shadow register. The initial seed is the record for pattern 0.
+Before the load advance of pattern p, when the shadow holds the record for
+p, the ring is loaded from the shadow in one cycle, the gate state is
+returned to its fixed values (section 6.3) and the shadow is freed. If the
+run still expects a reseed and the shadow is empty, the sequencer waits at
+that point. Reseed records must be in increasing pattern order, with
+indices from 1 to P - 1.
+
+6.6 Compression mode
+--------------------
+
+With comp_mode set, the registered tester inputs are XORed into the
+injection stages ``INJ[0..7]`` of the table at every ring step. At the
+start of each pattern the ring is cleared, then, when comp_mask_en is set,
+two mask-code advances take place, then comp_init_adv initialization
+advances (a value of 0 is taken as 8) step the ring with injection and
+without loading channels, and then the L stimulus advances follow as in
+LBIST mode. o_tester_strobe is high in every cycle in which the pin
+registers of the tester inputs take a value that is injected.
+
+7 Response
+==========
+
+7.1 Masking and compaction
+--------------------------
+
+Each sample of 128 bits passes a mask stage that forces a channel to 0
+when its bit is set in the mask in force, the OR of the static mask and the
+active per-pattern mask. The space compactor then forms
+``d[i] = s[i] ^ s[i + 64]`` for i = 0 to 63. The per-pattern mask for the
+unload of pattern p is the most recent mask record whose pattern index is at
+most p, or zero if there is none.
+
+7.2 MISR
+--------
+
+The MISR ``m`` is cleared at run start and takes one beat per compacted
+sample: ``m_next[0] = m[63] ^ d[0]`` and
+``m_next[i] = m[i - 1] ^ (m[63] & MISR_POLY[i]) ^ d[i]`` for i >= 1.
+MISR_POLY is ``x^64 + x^4 + x^3 + x + 1`` (bits 4, 3, 1 and 0 set) and the
+16-bit proof instance uses ``x^16 + x^5 + x^3 + x^2 + 1``. Both are checked
+primitive by the table generator.
+
+7.3 Checkpoints and final compare
+---------------------------------
+
+With ckpt_interval C > 0 there are K = floor(P / C) checkpoints. Checkpoint
+j (0 <= j < K) is taken after the whole unload of pattern (j + 1) x C - 1
+has entered the MISR. The signature is written to buffer entry j mod 32
+and, in OTP runs, compared with golden j. The final signature is taken
+after the unload of pattern P - 1 and compared with the final golden. The
+first failing interval is the smallest failing j, or K when every
+checkpoint passed and the final compare failed. When the golden for a
+compare is not yet available, the sequencer waits in the capture window.
+
+In register-configured runs the checkpoints are snapshotted but not
+compared, and the final compare uses GOLDEN_LO and GOLDEN_HI when
+GOLDEN_EN is set. A register run with GOLDEN_EN clear ends with fail and
+reason NO_GOLDEN, and its signature can be read.
+
+7.4 Tester compactor
+--------------------
+
+Chain c drives the tester outputs selected by its own odd-weight 8-bit code
+TCODE[c] from the table, after masking: ``o_tester_so[b]`` is the XOR over
+all chains c with ``TCODE[c][b]`` set. Any odd number of failing chains, and
+any one or two, change at least one output.
+
+8 Key-On Run
+============
+
+8.1 Start sources
+-----------------
+
+A run starts on the first of these events while no run is in progress:
+
+* a rising i_pwr_good with i_autostart strapped high. The detector arms only
+  after i_pwr_good has been sampled low, through the synchronizer, since the
+  end of reset. i_pwr_good must rise after i_rst_n is released; a reset of
+  the block alone with i_pwr_good high therefore starts nothing.
+* a rising i_sm_start (OTP run);
+* a write of CTRL.START (OTP or register run, by CTRL.CFG_SRC);
+* the TAP's start (section 11).
+
+A start event during a run is ignored; an APB start during a run is refused
+with PSLVERR.
+
+8.2 Sequence
+------------
+
+The run passes the states below, whose codes read in STATUS.STATE.
+
+==== ========== ==============================================================
+Code State      Action
+==== ========== ==============================================================
+0    IDLE       waiting for a start
+1    FENCE      fence closing; in parallel the descriptor, the initial seed
+                and the static mask are fetched in an OTP run
+2    TOKEN      o_pwr_req high, waiting for i_pwr_gnt
+3    TEST       test mode on, sequencer running with soft start
+4    RELEASE    sequencer done, o_pwr_req low, waiting for i_pwr_gnt low,
+                test mode off
+5    PRST       partition reset held for part_rst_cycles
+6    DONE       verdict latched, o_done high, fence open
+7    RECOVER    after a reset: partition reset held, then fence opened
+==== ========== ==============================================================
+
+FENCE moves on when the fence has acknowledged and, in an OTP run, the
+descriptor is loaded and valid. A run that ends before the fence has
+acknowledged (abort, start watchdog, descriptor error) reopens the fence
+without a partition reset and reports fail. o_done stays high and the
+verdict stays on the rails until the next run starts.
+
+8.3 Verdict
+-----------
+
+Pass requires all of: the sequencer finished every pattern, every compared
+checkpoint and the final signature equal, no double-bit OTP error, no
+abort, no watchdog expiry, and a valid descriptor in an OTP run. The first
+cause of a fail is kept in STATUS.REASON.
+
+==== ================ =======================================================
+Code Reason           Cause
+==== ================ =======================================================
+0    NONE             pass
+1    CKPT_FAIL        a checkpoint signature differed from its golden
+2    FINAL_FAIL       the final signature differed from its golden
+3    DESC_DED         double-bit error in a descriptor word
+4    STREAM_DED       double-bit error in a seed, golden or mask word
+5    ABORT            abort from i_sm_abort, CTRL.ABORT or the TAP
+6    START_WDOG       start watchdog expired before the grant
+7    RUN_WDOG         run watchdog expired after the grant
+8    NO_GOLDEN        register run without GOLDEN_EN
+9    DESC_INVALID     marker wrong, pattern count 0 or shift length 0
+10   RESET            reserved for a run cut by a reset (not reported)
+==== ================ =======================================================
+
+With early_stop set, the sequencer stops at the first failing checkpoint
+and the run ends with CKPT_FAIL.
+
+8.4 Soft start
+--------------
+
+The sequencer shifts at N = 8 for soft_shifts shift edges, then at N = 4
+for soft_shifts shift edges, then at the programmed divide. A soft_shifts
+of 0 skips the soft start. A step never makes the divide larger than the
+programmed one.
+
+8.5 Watchdogs
+-------------
+
+The start watchdog counts from the start event to the grant and expires at
+START_WDOG cycles. The run watchdog counts from the grant to o_done and
+expires at RUN_WDOG cycles. An expiry aborts the sequencer, which finishes
+capture pulses already started. A verdict is always given within
+START_WDOG + RUN_WDOG + part_rst_cycles + 64 cycles of the start event.
+
+9 OTP Image
+===========
+
+9.1 Layout
+----------
+
+The image starts at the strap i_otp_base. Each word is 32 data bits with a
+7-bit check code.
+
+================ ============ =================================================
+Word offset      Count        Contents
+================ ============ =================================================
+0                1            marker 32'h4E53_4E31
+1 to 15          15           descriptor, configuration record (section 10)
+16, 17           2            initial seed, low word first
+18, 19           2            final golden, low word first
+20               2K           checkpoint goldens j = 0 to K - 1, low word first
+20 + 2K          3R           reseed records: pattern index, seed low, seed
+                              high
+20 + 2K + 3R     5M           mask records: pattern index, mask bits 31:0,
+                              63:32, 95:64, 127:96
+================ ============ =================================================
+
+K is the checkpoint count (section 7.3), R is reseed_count and M is
+mask_count. The descriptor is valid when the marker matches, pat_count is
+nonzero and shift_len is nonzero. An invalid descriptor or a double-bit
+error in any of words 0 to 17 ends the run at once with fail, before the
+token is requested. An unprogrammed OTP reads as all-zero codewords, which
+decode without error, so the marker check is what makes it fail.
+
+9.2 SECDED
+----------
+
+The check bits are a Hsiao (39, 32) code. The 35 seven-bit values of
+weight three, taken in increasing numeric order, give the columns of data
+bits 0 to 31 (the first 32 of them). Check bit j is the XOR of every data
+bit whose column has bit j set. The syndrome is the received check bits
+XOR the recomputed ones. A zero syndrome is no error. A syndrome equal to a
+data column flips that data bit, and a syndrome of weight one is an error
+in a check bit; both count as a corrected error, increment ECC_SEC_COUNT
+and record the address in ECC_SEC_ADDR. Any other syndrome is a double-bit
+error and records the address in ECC_DED_ADDR.
+
+9.3 Fetch order
+---------------
+
+The descriptor and the initial seed and static mask are read first. The
+checkpoint goldens, the reseed records and the mask records are then
+fetched ahead into small FIFOs, each in image order, sharing the port so
+that none of them starves the others.
+
+10 Configuration Record
+=======================
+
+The configuration record is written over APB to CFG1 to CFG15 or loaded
+from descriptor words 1 to 15. Register CFGn and descriptor word n have
+the same layout. Fields not listed read as zero.
+
+========= ======= ================ ============================================
+Word      Bits    Field            Meaning
+========= ======= ================ ============================================
+1         19:0    pat_count        patterns P, 1 to 1,048,575
+2         10:0    shift_len        shift length L, 1 to 1,024
+2         13:12   div_sel          0: N = 2, 1: N = 4, 2: N = 8, 3: N = 2
+2         17:16   budget           0: 50, 1: 25, 2: 12.5 percent, 3: 50
+2         20      comp_mode        compression mode
+3         15:0    ckpt_interval    C, patterns per checkpoint, 0 for none
+3         31:16   reseed_count     R
+4         15:0    mask_count       M
+4         16      early_stop       stop at the first failing checkpoint
+4         17      tp_enable        control points active
+4         18      comp_mask_en     mask code per compression pattern
+5         7:0     pulse_mode       2 bits per domain, domain 0 in 1:0;
+                                   0 none, 1 single, 2 double, 3 none
+5         11:8    gap              stagger gap, cycles
+5         15:12   pre_settle       cycles, 0 taken as 1
+5         19:16   post_settle      cycles, 0 taken as 1
+6         15:0    soft_shifts      shifts per soft-start step, 0 for none
+6         31:16   part_rst_cycles  partition reset hold, cycles, 0 taken as 1
+7         7:0     xb_sel           2 bits per class, class 0 in 1:0;
+                                   0: 0, 1: 1, 2: random, 3: 0
+7         11:8    comp_init_adv    initialization advances, 0 taken as 8
+8 to 11   31:0    static_mask      channel 32(n - 8) + b in word n bit b
+12 to 14  19:0    tp_bound         first pattern of phases 1, 2 and 3
+15        31:0    tp_groups        group enables, phase q in bits 8q + 7:8q
+========= ======= ================ ============================================
+
+The bounding classes are 0 SRAM read data, 1 ADC interface, 2 CDC
+receiver outputs and 3 non-scan flop outputs.
+
+11 Test Points and X-Bounding
+=============================
+
+o_test_mode is high from the start of the TEST state to the end of the
+RELEASE state. o_xb_sel is xb_sel while test mode is high and zero
+otherwise. At each load advance, o_xb_rnd takes ring bits 15:0 and
+o_tp_rnd takes ring bits 23:16 of the ring state used by that advance,
+and both hold until the next load advance. o_tp_en carries the group
+enables of the current phase when tp_enable is set: pattern p is in phase
+q when p is at least tp_bound of phase q and below that of phase q + 1,
+with phase 0 starting at pattern 0. The enables change with the random
+bits at the load advance.
+
+The inserted cells behave as listed below.
+
+=================== ===========================================================
+Cell                Function
+=================== ===========================================================
+nsn_tpx_xbound      ``o_q = i_tm ? (sel 0: 0, 1: 1, 2: i_rnd, 3: 0) : i_d``
+nsn_tpx_ctrl_point  AND type: ``o_q = i_d & ~(i_en & i_rnd)``;
+                    OR type: ``o_q = i_d | (i_en & i_rnd)``
+nsn_tpx_obs_point   a flop on the capture clock taking the XOR of its nodes
+=================== ===========================================================
+
+12 Registers
+============
+
+12.1 Access
+-----------
+
+Writes complete with no wait state and reads with one. An access to an
+unmapped address completes with PSLVERR, reads 0 and changes nothing. A
+write to a configuration register (CFG, SEED, GOLDEN, WDOG) while
+STATUS.BUSY is set completes with PSLVERR and changes nothing. Writes use
+PSTRB. PREADY is low while the block is in reset.
+
+12.2 Map
+--------
+
+The register map is listed below. Offsets are byte addresses.
+
+====== =============== ====== ===============================================
+Offset Name            Access Fields
+====== =============== ====== ===============================================
+0x000  ID              RO     IDCODE parameter
+0x004  CTRL            WO     0 START, 1 ABORT, 2 CFG_SRC (1: registers,
+                              0: OTP), 3 COMP_ENTER, 4 COMP_EXIT; reads 0
+0x008  STATUS          RO     0 BUSY, 1 DONE, 2 PASS, 7:4 REASON, 10:8 STATE,
+                              12 LOCKOUT, 13 SEC_SEEN, 14 DED_SEEN,
+                              15 COMP_ACTIVE, 17:16 SOURCE of the last run
+0x00C  IRQ_STATUS      W1C    0 DONE, 1 SEC, 2 LOCKOUT
+0x010  IRQ_ENABLE      RW     as IRQ_STATUS
+0x020  START_WDOG      RW     start watchdog limit, reset START_WDOG_RST
+0x024  RUN_WDOG        RW     run watchdog limit, reset RUN_WDOG_RST
+0x040  MARKER          RO     32'h4E53_4E31
+0x044  CFG1 .. CFG15   RW     0x040 + 4n, configuration word n
+0x080  SEED_LO         RW     initial seed of a register run, bits 31:0
+0x084  SEED_HI         RW     bits 63:32
+0x088  GOLDEN_LO       RW     final golden of a register run, bits 31:0
+0x08C  GOLDEN_HI       RW     bits 63:32
+0x090  GOLDEN_EN       RW     0 compare the final signature
+0x0A0  MISR_LO         RO     current signature, bits 31:0
+0x0A4  MISR_HI         RO     bits 63:32
+0x0A8  FIRST_FAIL      RO     15:0 interval index, 31 VALID
+0x0AC  CKPT_COUNT      RO     15:0 checkpoints taken in the last run
+0x0B0  ECC_SEC_COUNT   RO     15:0 corrected errors since reset
+0x0B4  ECC_SEC_ADDR    RO     15:0 address of the last corrected error,
+                              31 VALID
+0x0B8  ECC_DED_ADDR    RO     15:0 address of the first double-bit error,
+                              31 VALID
+0x0BC  PAT_DONE        RO     19:0 patterns completed in the last run
+0x100  CKPT_BUF        RO     entry e at 0x100 + 8e (bits 31:0) and
+                              0x104 + 8e (bits 63:32), e = 0 to 31
+====== =============== ====== ===============================================
+
+CFG registers reset to zero, except CFG2 div_sel, which resets to 0, and
+CFG6, which resets to soft_shifts 64 and part_rst_cycles 16. After an OTP
+run the CFG registers hold the loaded descriptor. The ECC counters clear
+only on reset. The run-result registers (MISR, FIRST_FAIL, CKPT_COUNT,
+PAT_DONE) clear at the start of each run.
+
+12.3 Requests that meet
+-----------------------
+
+The outcome when requests meet on one resource is listed below.
+
+=================================== ==========================================
+Requests                            Outcome
+=================================== ==========================================
+CTRL.START and CTRL.ABORT together  abort wins, no run starts
+APB start and i_sm_start same cycle APB start is taken, the other is ignored
+Start event during a run            ignored (APB: PSLVERR)
+Abort with no run                   ignored
+APB and TAP access same cycle       APB first, TAP next cycle (section 13)
+Descriptor load and CFG write       CFG write refused, run is busy
+=================================== ==========================================
+
+13 TAP
+======
+
+The TAP is an IEEE 1149.1 controller with a 4-bit instruction register and
+no boundary register. Instructions: 0x1 IDCODE, 0xF BYPASS, 0x8 REG_ACCESS,
+0x9 ATE_CTRL, 0xA MISR_READ. While an in-system run holds the partition,
+REG_ACCESS and ATE_CTRL are refused and STATUS.LOCKOUT is set; IDCODE and
+BYPASS keep working. Two Run-Test/Idle cycles are required between the
+Update-DR of a register access and the Capture-DR that reads its result.
+The data-register formats are given with the TAP implementation.

@@ -1,0 +1,169 @@
+// ============================================================================
+// nsn_pkg.sv : shared parameters, types and configuration record
+// ============================================================================
+
+package nsn_pkg;
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+  localparam int unsigned NUM_CHAINS    = 128;
+  localparam int unsigned RING_W        = 64;
+  localparam int unsigned MISR_W        = 64;
+  localparam int unsigned NUM_DOMAINS   = 4;
+  localparam int unsigned TESTER_W      = 8;
+  localparam int unsigned GROUP_SIZE    = 16;
+  localparam int unsigned NUM_GROUPS    = NUM_CHAINS / GROUP_SIZE;
+  localparam int unsigned SEC_LFSR_W    = 32;
+  localparam int unsigned LEN_W         = 11;  // shift length 1 to 1,024
+  localparam int unsigned PAT_W         = 20;  // pattern count and index
+  localparam int unsigned CNT16_W       = 16;
+  localparam int unsigned CKPT_ENTRIES  = 32;
+  localparam int unsigned CKPT_IDX_W    = $clog2(CKPT_ENTRIES);
+  localparam int unsigned XB_CLASSES    = 4;
+  localparam int unsigned XB_RND_W      = 16;
+  localparam int unsigned TP_GROUPS     = 8;
+  localparam int unsigned TP_PHASES     = 4;
+  localparam int unsigned TP_RND_W      = 8;
+  localparam int unsigned OTP_ADDR_W    = 16;
+  localparam int unsigned OTP_DATA_W    = 32;
+  localparam int unsigned OTP_ECC_W     = 7;
+  localparam int unsigned OTP_CW_W      = OTP_DATA_W + OTP_ECC_W;
+  localparam int unsigned APB_ADDR_W    = 12;
+  localparam int unsigned APB_DATA_W    = 32;
+  localparam int unsigned REASON_W      = 4;
+  localparam int unsigned WDOG_W        = 32;
+
+  // ==========================================================================
+  // OTP image
+  // ==========================================================================
+  localparam logic [OTP_DATA_W-1:0] DESC_MARKER   = 32'h4E53_4E31;
+  localparam int unsigned           DESC_WORDS    = 16;
+  localparam int unsigned           OFS_SEED      = 16;
+  localparam int unsigned           OFS_GOLDEN    = 18;
+  localparam int unsigned           OFS_STREAMS   = 20;
+  localparam int unsigned           RESEED_WORDS  = 3;
+  localparam int unsigned           GOLDEN_WORDS  = 2;
+  localparam int unsigned           MASKREC_WORDS = 5;
+
+  // ==========================================================================
+  // Encodings
+  // ==========================================================================
+  typedef enum logic [1:0] {
+    DIV_2 = 2'd0,
+    DIV_4 = 2'd1,
+    DIV_8 = 2'd2
+  } div_e;
+
+  typedef enum logic [1:0] {
+    BUDGET_50 = 2'd0,
+    BUDGET_25 = 2'd1,
+    BUDGET_12 = 2'd2
+  } budget_e;
+
+  typedef enum logic [1:0] {
+    PULSE_NONE   = 2'd0,
+    PULSE_SINGLE = 2'd1,
+    PULSE_DOUBLE = 2'd2
+  } pulse_e;
+
+  typedef enum logic [1:0] {
+    XB_ZERO   = 2'd0,
+    XB_ONE    = 2'd1,
+    XB_RANDOM = 2'd2
+  } xb_sel_e;
+
+  // Verdict reasons, first cause kept
+  typedef enum logic [REASON_W-1:0] {
+    RSN_NONE          = 4'd0,
+    RSN_CKPT_FAIL     = 4'd1,
+    RSN_FINAL_FAIL    = 4'd2,
+    RSN_DESC_DED      = 4'd3,
+    RSN_STREAM_DED    = 4'd4,
+    RSN_ABORT         = 4'd5,
+    RSN_START_WDOG    = 4'd6,
+    RSN_RUN_WDOG      = 4'd7,
+    RSN_NO_GOLDEN     = 4'd8,
+    RSN_DESC_INVALID  = 4'd9,
+    RSN_RESET         = 4'd10
+  } reason_e;
+
+  // Run start source
+  typedef enum logic [1:0] {
+    SRC_PWR_GOOD = 2'd0,
+    SRC_SM       = 2'd1,
+    SRC_APB      = 2'd2,
+    SRC_TAP      = 2'd3
+  } start_src_e;
+
+  // ==========================================================================
+  // Configuration record
+  // ==========================================================================
+  // Field order follows descriptor words 1 to 15 (doc/interface.rst, OTP image).
+  typedef struct packed {
+    // word 1
+    logic [PAT_W-1:0]                    pat_count;
+    // word 2
+    logic [LEN_W-1:0]                    shift_len;
+    div_e                                div_sel;
+    budget_e                             budget;
+    logic                                comp_mode;
+    // word 3
+    logic [CNT16_W-1:0]                  ckpt_interval;
+    logic [CNT16_W-1:0]                  reseed_count;
+    // word 4
+    logic [CNT16_W-1:0]                  mask_count;
+    logic                                early_stop;
+    logic                                tp_enable;
+    logic                                comp_mask_en;
+    // word 5
+    pulse_e [NUM_DOMAINS-1:0]            pulse_mode;
+    logic [3:0]                          gap;
+    logic [3:0]                          pre_settle;
+    logic [3:0]                          post_settle;
+    // word 6
+    logic [CNT16_W-1:0]                  soft_shifts;
+    logic [CNT16_W-1:0]                  part_rst_cycles;
+    // word 7
+    xb_sel_e [XB_CLASSES-1:0]            xb_sel;
+    logic [3:0]                          comp_init_adv;
+    // words 8 to 11
+    logic [NUM_CHAINS-1:0]               static_mask;
+    // words 12 to 14
+    logic [TP_PHASES-2:0][PAT_W-1:0]     tp_bound;
+    // word 15
+    logic [TP_PHASES-1:0][TP_GROUPS-1:0] tp_groups;
+  } cfg_t;
+
+  // ==========================================================================
+  // Streams
+  // ==========================================================================
+  typedef struct packed {
+    logic [PAT_W-1:0]  pat;
+    logic [RING_W-1:0] seed;
+  } seed_rec_t;
+
+  typedef struct packed {
+    logic [PAT_W-1:0]      pat;
+    logic [NUM_CHAINS-1:0] mask;
+  } mask_rec_t;
+
+  // One compacted unload beat into the MISR
+  typedef struct packed {
+    logic              ckpt;
+    logic              final_beat;
+    logic [MISR_W-1:0] data;
+  } beat_t;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+  function automatic logic [3:0] div_value(input div_e sel);
+    unique case (sel)
+      DIV_4:   div_value = 4'd4;
+      DIV_8:   div_value = 4'd8;
+      default: div_value = 4'd2;
+    endcase
+  endfunction
+
+endpackage
