@@ -158,6 +158,90 @@ package nsn_pkg;
   // ==========================================================================
   // Helpers
   // ==========================================================================
+  typedef logic [DESC_WORDS-1:1][OTP_DATA_W-1:0] cfg_words_t;
+
+  // Descriptor words 1 to 15 to the record; compression forces 50 percent
+  function automatic cfg_t cfg_from_words(input cfg_words_t w);
+    cfg_t c;
+    c                 = '0;
+    c.pat_count       = w[1][PAT_W-1:0];
+    c.shift_len       = w[2][LEN_W-1:0];
+    c.div_sel         = div_e'(w[2][13:12]);
+    c.budget          = w[2][20] ? BUDGET_50 : budget_e'(w[2][17:16]);
+    c.comp_mode       = w[2][20];
+    c.ckpt_interval   = w[3][15:0];
+    c.reseed_count    = w[3][31:16];
+    c.mask_count      = w[4][15:0];
+    c.early_stop      = w[4][16];
+    c.tp_enable       = w[4][17];
+    c.comp_mask_en    = w[4][18];
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      c.pulse_mode[d] = pulse_e'(w[5][2*d+:2]);
+    end
+    c.gap             = w[5][11:8];
+    c.pre_settle      = w[5][15:12];
+    c.post_settle     = w[5][19:16];
+    c.soft_shifts     = w[6][15:0];
+    c.part_rst_cycles = w[6][31:16];
+    for (int k = 0; k < XB_CLASSES; k++) begin
+      c.xb_sel[k]     = xb_sel_e'(w[7][2*k+:2]);
+    end
+    c.comp_init_adv   = w[7][11:8];
+    c.static_mask     = {w[11], w[10], w[9], w[8]};
+    for (int q = 0; q < TP_PHASES - 1; q++) begin
+      c.tp_bound[q]   = w[12+q][PAT_W-1:0];
+    end
+    for (int q = 0; q < TP_PHASES; q++) begin
+      c.tp_groups[q]  = w[15][8*q+:8];
+    end
+    return c;
+  endfunction
+
+  // Record to descriptor word n (1 to 15), unused bits zero
+  function automatic logic [OTP_DATA_W-1:0] cfg_to_word(input cfg_t c, input int n);
+    logic [OTP_DATA_W-1:0] w;
+    w = '0;
+    unique case (n)
+      1: w[PAT_W-1:0] = c.pat_count;
+      2: begin
+        w[LEN_W-1:0] = c.shift_len;
+        w[13:12]     = c.div_sel;
+        w[17:16]     = c.budget;
+        w[20]        = c.comp_mode;
+      end
+      3: w = {c.reseed_count, c.ckpt_interval};
+      4: begin
+        w[15:0] = c.mask_count;
+        w[16]   = c.early_stop;
+        w[17]   = c.tp_enable;
+        w[18]   = c.comp_mask_en;
+      end
+      5: begin
+        for (int d = 0; d < NUM_DOMAINS; d++) begin
+          w[2*d+:2] = c.pulse_mode[d];
+        end
+        w[11:8]  = c.gap;
+        w[15:12] = c.pre_settle;
+        w[19:16] = c.post_settle;
+      end
+      6: w = {c.part_rst_cycles, c.soft_shifts};
+      7: begin
+        for (int k = 0; k < XB_CLASSES; k++) begin
+          w[2*k+:2] = c.xb_sel[k];
+        end
+        w[11:8] = c.comp_init_adv;
+      end
+      8:  w = c.static_mask[31:0];
+      9:  w = c.static_mask[63:32];
+      10: w = c.static_mask[95:64];
+      11: w = c.static_mask[127:96];
+      12, 13, 14: w[PAT_W-1:0] = c.tp_bound[n-12];
+      15: w = c.tp_groups;
+      default: w = '0;
+    endcase
+    return w;
+  endfunction
+
   function automatic logic [3:0] div_value(input div_e sel);
     unique case (sel)
       DIV_4:   div_value = 4'd4;
