@@ -615,8 +615,10 @@ o_tp_rnd takes ring bits 23:16 of the ring state used by that advance,
 and both hold until the next load advance. o_tp_en carries the group
 enables of the current phase when tp_enable is set: pattern p is in phase
 q when p is at least tp_bound of phase q and below that of phase q + 1,
-with phase 0 starting at pattern 0. The enables change with the random
-bits at the load advance.
+with phase 0 starting at pattern 0. When the bounds are not in increasing
+order, the highest phase whose bound p has reached is taken. The enables
+change with the random bits at the load advance. Outside test mode
+o_xb_rnd, o_tp_rnd and o_tp_en are zero as well.
 
 The inserted cells behave as listed below.
 

@@ -5,43 +5,622 @@
 module nsn_seq
   import nsn_pkg::*;
 (
-  input  logic                   i_clk,
-  input  logic                   i_rst_n,
-  input  cfg_t                   i_cfg,
-  // from nsn_kon
-  input  logic                   i_start,        // pulse
-  input  logic                   i_abort,        // pulse or level
-  input  div_e                   i_div,          // effective divide (soft start)
-  output logic                   o_shift_edge,   // pulse per shift edge
-  output logic                   o_done,         // pulse, run finished or aborted
-  output logic                   o_aborted,      // with o_done
-  output logic [PAT_W-1:0]       o_pat_done,     // patterns completed
-  // to nsn_prpg and nsn_psh
-  output logic                   o_adv,
-  output logic                   o_init_adv,
-  output logic                   o_reseed,
-  output logic                   o_comp_clear,
-  input  logic                   i_shadow_valid,
-  input  logic [PAT_W-1:0]       i_shadow_pat,
-  // to nsn_cmp
-  output logic                   o_sample,
-  output logic                   o_sample_valid,
-  output logic                   o_sample_ckpt,
-  output logic                   o_sample_final,
-  output logic                   o_mask_swap,
-  output logic [PAT_W-1:0]       o_unload_pat,
-  // from nsn_misr
-  output logic                   o_misr_clear,
-  input  logic                   i_ckpt_done,
-  input  logic                   i_final_done,
-  input  logic                   i_ckpt_fail,
-  // to nsn_occ, per domain
-  output logic [NUM_DOMAINS-1:0] o_shift_en,     // ICG enable request for shift pulses
-  output logic                   o_cap_start,    // capture window begins
-  input  logic [NUM_DOMAINS-1:0] i_cap_done,
-  // to nsn_tpx
-  output logic                   o_pat_load,     // load advance of a pattern
-  output logic [PAT_W-1:0]       o_pat_idx,
-  output logic                   o_tester_strobe
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    // Only the pattern and timing fields of the record are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t                   i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // from nsn_kon
+    input  logic                   i_start,         // pulse
+    input  logic                   i_abort,         // pulse or level
+    input  div_e                   i_div,           // effective divide (soft start)
+    output logic                   o_shift_edge,    // pulse per shift edge
+    output logic                   o_done,          // pulse, run finished or aborted
+    output logic                   o_aborted,       // with o_done
+    output logic [      PAT_W-1:0] o_pat_done,      // patterns completed
+    // to nsn_prpg and nsn_psh
+    output logic                   o_adv,
+    output logic                   o_init_adv,
+    output logic                   o_reseed,
+    output logic                   o_comp_clear,
+    input  logic                   i_shadow_valid,
+    input  logic [      PAT_W-1:0] i_shadow_pat,
+    // to nsn_cmp
+    output logic                   o_sample,
+    output logic                   o_sample_valid,
+    output logic                   o_sample_ckpt,
+    output logic                   o_sample_final,
+    output logic                   o_mask_swap,
+    output logic [      PAT_W-1:0] o_unload_pat,
+    // from nsn_misr
+    output logic                   o_misr_clear,
+    input  logic                   i_ckpt_done,
+    input  logic                   i_ckpt_fail,
+    input  logic                   i_final_done,
+    // to nsn_occ, per domain
+    output logic [NUM_DOMAINS-1:0] o_shift_en,      // shift pulse in the next cycle
+    output logic                   o_cap_start,     // window begins
+    output logic                   o_cap_pulse,     // with o_cap_start: 0 settle only
+    input  logic [NUM_DOMAINS-1:0] i_cap_done,      // scan enable rises two edges later
+    // to nsn_tpx
+    output logic                   o_pat_load,      // load advance of a pattern
+    output logic [      PAT_W-1:0] o_pat_idx,
+    output logic                   o_tester_strobe
 );
+
+  // ==========================================================================
+  // Types and constants
+  // ==========================================================================
+  localparam int unsigned POS_W = 3;
+  localparam int unsigned INIT_W = 5;
+  localparam int unsigned PEND_W = 2;
+
+  typedef enum logic [2:0] {
+    ST_IDLE  = 3'd0,
+    ST_SEED  = 3'd1,
+    ST_WIN   = 3'd2,
+    ST_PREP  = 3'd3,
+    ST_LOAD  = 3'd4,
+    ST_SHIFT = 3'd5,
+    ST_FINAL = 3'd6,
+    ST_STOP  = 3'd7
+  } state_e;
+
+  // Last position of a shift period, N - 1
+  function automatic logic [POS_W-1:0] period_last(input div_e sel);
+    unique case (sel)
+      DIV_4:   period_last = POS_W'(3);
+      DIV_8:   period_last = POS_W'(7);
+      default: period_last = POS_W'(1);
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // Derived settings
+  // ==========================================================================
+  logic [ LEN_W-1:0] edge_last;
+  logic [INIT_W-1:0] init_total;
+  logic              comp;
+
+  always_comb begin
+    edge_last  = i_cfg.shift_len - LEN_W'(1);
+    comp       = i_cfg.comp_mode;
+    init_total = (i_cfg.comp_init_adv == '0) ? INIT_W'(8) : INIT_W'(i_cfg.comp_init_adv);
+    if (i_cfg.comp_mask_en) begin
+      init_total = init_total + INIT_W'(2);
+    end
+  end
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+  state_e                   state_r;
+  state_e                   state_nxt;
+  logic   [      PAT_W-1:0] phase_r;
+  logic   [      PAT_W-1:0] phase_nxt;
+  logic   [      LEN_W-1:0] edge_r;
+  logic   [      LEN_W-1:0] edge_nxt;
+  logic   [      POS_W-1:0] pos_r;
+  logic   [      POS_W-1:0] pos_nxt;
+  logic   [      POS_W-1:0] pos_last_r;
+  logic   [      POS_W-1:0] pos_last_nxt;
+  logic   [    CNT16_W-1:0] ckpt_phase_r;
+  logic   [    CNT16_W-1:0] ckpt_phase_nxt;
+  logic   [     PEND_W-1:0] ckpt_pend_r;
+  logic   [     PEND_W-1:0] ckpt_pend_nxt;
+  logic   [    CNT16_W-1:0] reseed_used_r;
+  logic   [    CNT16_W-1:0] reseed_used_nxt;
+  logic   [     INIT_W-1:0] init_left_r;
+  logic   [     INIT_W-1:0] init_left_nxt;
+  logic   [NUM_DOMAINS-1:0] cap_seen_r;
+  logic   [NUM_DOMAINS-1:0] cap_seen_nxt;
+  logic                     cap_win_r;
+  logic                     cap_win_nxt;
+  logic                     abort_r;
+  logic                     abort_nxt;
+  logic                     final_seen_r;
+  logic                     final_seen_nxt;
+
+  // Registered outputs
+  logic                     adv_r;
+  logic                     adv_nxt;
+  logic                     init_adv_r;
+  logic                     init_adv_nxt;
+  logic                     reseed_r;
+  logic                     reseed_nxt;
+  logic                     comp_clear_r;
+  logic                     comp_clear_nxt;
+  logic                     sample_r;
+  logic                     sample_nxt;
+  logic                     sample_valid_r;
+  logic                     sample_valid_nxt;
+  logic                     sample_ckpt_r;
+  logic                     sample_ckpt_nxt;
+  logic                     sample_final_r;
+  logic                     sample_final_nxt;
+  logic                     mask_swap_r;
+  logic                     mask_swap_nxt;
+  logic   [      PAT_W-1:0] unload_pat_r;
+  logic   [      PAT_W-1:0] unload_pat_nxt;
+  logic                     misr_clear_r;
+  logic                     misr_clear_nxt;
+  logic                     shift_en_r;
+  logic                     shift_en_nxt;
+  logic                     shift_edge_r;
+  logic                     cap_start_r;
+  logic                     cap_start_nxt;
+  logic                     cap_pulse_r;
+  logic                     cap_pulse_nxt;
+  logic                     pat_load_r;
+  logic                     pat_load_nxt;
+  logic   [      PAT_W-1:0] pat_idx_r;
+  logic   [      PAT_W-1:0] pat_idx_nxt;
+  logic                     strobe_r;
+  logic                     strobe_nxt;
+  logic                     done_r;
+  logic                     done_nxt;
+  logic                     aborted_r;
+  logic                     aborted_nxt;
+  logic   [      PAT_W-1:0] pat_done_r;
+  logic   [      PAT_W-1:0] pat_done_nxt;
+
+  // ==========================================================================
+  // Conditions
+  // ==========================================================================
+  logic                     shift_go;
+  logic                     pos_wrap;
+  logic                     ckpt_phase;
+  logic                     last_phase;
+  logic                     cap_ready;
+  logic                     seed_ok;
+  logic                     reseed_hit;
+  logic                     grid_ok;
+  logic                     early_stop;
+  logic                     load_ok;
+
+  // A shift pulse is never requested once an abort is seen.
+  assign shift_go = shift_en_r & ~i_abort & ~abort_r;
+
+  always_comb begin
+    pos_wrap   = (pos_r == pos_last_r);
+    ckpt_phase = (i_cfg.ckpt_interval != '0) && (ckpt_phase_r == '0) && (phase_r != '0);
+    last_phase = (phase_r == i_cfg.pat_count);
+    cap_ready  = &(cap_seen_r | i_cap_done);
+
+    // Reseed records apply from pattern 1 on, in LBIST mode only
+    reseed_hit = !comp && (phase_r != '0) && i_shadow_valid && (i_shadow_pat == phase_r);
+    seed_ok    = comp || (phase_r == '0) || i_shadow_valid
+                 || (reseed_used_r == i_cfg.reseed_count);
+
+    // Compression: load advance on the advance slot after the init advances
+    grid_ok    = !comp || (pos_wrap && (init_left_r == '0));
+
+    early_stop = i_cfg.early_stop && i_ckpt_fail && (ckpt_pend_r == '0);
+    load_ok    = cap_ready && (ckpt_pend_r == '0) && seed_ok && grid_ok;
+  end
+
+  // ==========================================================================
+  // Next state
+  // ==========================================================================
+  always_comb begin
+    state_nxt        = state_r;
+    phase_nxt        = phase_r;
+    edge_nxt         = edge_r;
+    pos_nxt          = pos_wrap ? '0 : pos_r + POS_W'(1);
+    pos_last_nxt     = pos_wrap ? period_last(i_div) : pos_last_r;
+    ckpt_phase_nxt   = ckpt_phase_r;
+    ckpt_pend_nxt    = ckpt_pend_r - PEND_W'(i_ckpt_done);
+    reseed_used_nxt  = reseed_used_r;
+    init_left_nxt    = init_left_r;
+    cap_seen_nxt     = cap_seen_r | i_cap_done;
+    cap_win_nxt      = cap_win_r;
+    abort_nxt        = abort_r | i_abort;
+    final_seen_nxt   = final_seen_r | i_final_done;
+
+    adv_nxt          = 1'b0;
+    init_adv_nxt     = 1'b0;
+    reseed_nxt       = 1'b0;
+    comp_clear_nxt   = 1'b0;
+    sample_nxt       = 1'b0;
+    sample_valid_nxt = 1'b0;
+    sample_ckpt_nxt  = 1'b0;
+    sample_final_nxt = 1'b0;
+    mask_swap_nxt    = 1'b0;
+    unload_pat_nxt   = unload_pat_r;
+    misr_clear_nxt   = 1'b0;
+    shift_en_nxt     = 1'b0;
+    cap_start_nxt    = 1'b0;
+    cap_pulse_nxt    = 1'b0;
+    pat_load_nxt     = 1'b0;
+    pat_idx_nxt      = pat_idx_r;
+    strobe_nxt       = 1'b0;
+    done_nxt         = 1'b0;
+    aborted_nxt      = 1'b0;
+    pat_done_nxt     = pat_done_r;
+
+    unique case (state_r)
+      // ----------------------------------------------------------------------
+      ST_IDLE: begin
+        abort_nxt = 1'b0;
+        if (i_start) begin
+          state_nxt       = ST_SEED;
+          misr_clear_nxt  = 1'b1;
+          phase_nxt       = '0;
+          ckpt_phase_nxt  = '0;
+          ckpt_pend_nxt   = '0;
+          reseed_used_nxt = '0;
+          final_seen_nxt  = 1'b0;
+          unload_pat_nxt  = '0;
+          pat_idx_nxt     = '0;
+          pat_done_nxt    = '0;
+        end
+      end
+
+      // ----------------------------------------------------------------------
+      // Initial seed, then the settle-only window raises scan enable
+      ST_SEED: begin
+        if (abort_r) begin
+          state_nxt   = ST_IDLE;
+          done_nxt    = 1'b1;
+          aborted_nxt = 1'b1;
+        end else if (i_shadow_valid && (i_shadow_pat == '0)) begin
+          state_nxt     = ST_WIN;
+          reseed_nxt    = 1'b1;
+          cap_start_nxt = 1'b1;
+          cap_win_nxt   = 1'b0;
+          cap_seen_nxt  = '0;
+          init_left_nxt = comp ? init_total : '0;
+          pos_nxt       = POS_W'(1);
+          pos_last_nxt  = period_last(i_div);
+        end
+      end
+
+      // ----------------------------------------------------------------------
+      // Capture or settle window, compression preparation alongside
+      ST_WIN: begin
+        if (cap_start_r) begin
+          comp_clear_nxt = comp;
+        end
+        if (cap_start_r && cap_win_r) begin
+          mask_swap_nxt  = 1'b1;
+          unload_pat_nxt = phase_r - PAT_W'(1);
+        end
+
+        if (comp && (pos_r == '0) && (init_left_r != '0)) begin
+          init_adv_nxt  = 1'b1;
+          init_left_nxt = init_left_r - INIT_W'(1);
+        end
+        if (comp && pos_wrap && (init_left_r != '0)) begin
+          strobe_nxt = 1'b1;
+        end
+
+        if (cap_win_r && cap_ready && !(&cap_seen_r)) begin
+          pat_done_nxt = pat_done_r + PAT_W'(1);
+        end
+
+        if (cap_ready && (abort_r || early_stop)) begin
+          state_nxt = ST_STOP;
+        end else if (load_ok) begin
+          state_nxt       = ST_PREP;
+          reseed_nxt      = reseed_hit;
+          reseed_used_nxt = reseed_used_r + CNT16_W'(reseed_hit);
+          strobe_nxt      = comp;
+        end
+      end
+
+      // ----------------------------------------------------------------------
+      // Reseed slot, one cycle ahead of the load advance
+      ST_PREP: begin
+        if (abort_r) begin
+          state_nxt   = ST_IDLE;
+          done_nxt    = 1'b1;
+          aborted_nxt = 1'b1;
+        end else begin
+          state_nxt    = ST_LOAD;
+          adv_nxt      = 1'b1;
+          pat_load_nxt = 1'b1;
+          pat_idx_nxt  = phase_r;
+          shift_en_nxt = 1'b1;
+        end
+      end
+
+      // ----------------------------------------------------------------------
+      // Load advance, the first shift pulse follows
+      ST_LOAD: begin
+        if (abort_r) begin
+          state_nxt   = ST_IDLE;
+          done_nxt    = 1'b1;
+          aborted_nxt = 1'b1;
+        end else begin
+          state_nxt    = ST_SHIFT;
+          edge_nxt     = '0;
+          pos_nxt      = '0;
+          pos_last_nxt = period_last(i_div);
+          strobe_nxt   = comp && (edge_last != '0);
+        end
+      end
+
+      // ----------------------------------------------------------------------
+      // Shift periods: pulse cycle, advance cycle, idle cycles
+      ST_SHIFT: begin
+        if (abort_r) begin
+          state_nxt   = ST_IDLE;
+          done_nxt    = 1'b1;
+          aborted_nxt = 1'b1;
+        end else begin
+          if (pos_r == '0) begin
+            edge_nxt         = edge_r + LEN_W'(1);
+            sample_nxt       = 1'b1;
+            sample_valid_nxt = (phase_r != '0);
+            if (edge_r == edge_last) begin
+              sample_ckpt_nxt  = ckpt_phase;
+              sample_final_nxt = last_phase;
+              if (last_phase) begin
+                state_nxt = ST_FINAL;
+              end else begin
+                state_nxt = ST_WIN;
+                cap_start_nxt = 1'b1;
+                cap_pulse_nxt = 1'b1;
+                cap_win_nxt = 1'b1;
+                cap_seen_nxt = '0;
+                init_left_nxt = comp ? init_total : '0;
+                phase_nxt = phase_r + PAT_W'(1);
+                ckpt_phase_nxt = (ckpt_phase_r == i_cfg.ckpt_interval - CNT16_W'(1))
+                                 ? '0 : ckpt_phase_r + CNT16_W'(1);
+              end
+            end else begin
+              adv_nxt = 1'b1;
+            end
+          end
+
+          // Request the next pulse for the last cycle of this period
+          if ((state_nxt == ST_SHIFT) && (pos_nxt == pos_last_r) && !pos_wrap) begin
+            shift_en_nxt = 1'b1;
+          end
+          if (shift_en_r && pos_wrap) begin
+            strobe_nxt = comp && (edge_r != edge_last);
+          end
+        end
+      end
+
+      // ----------------------------------------------------------------------
+      ST_FINAL: begin
+        if (abort_r) begin
+          state_nxt   = ST_IDLE;
+          done_nxt    = 1'b1;
+          aborted_nxt = 1'b1;
+        end else if (final_seen_r && (ckpt_pend_r == '0)) begin
+          state_nxt = ST_IDLE;
+          done_nxt  = 1'b1;
+        end
+      end
+
+      // ----------------------------------------------------------------------
+      // Window cut short, done as scan enable returns
+      ST_STOP: begin
+        state_nxt   = ST_IDLE;
+        done_nxt    = 1'b1;
+        aborted_nxt = abort_r;
+      end
+
+      default: begin
+        state_nxt = ST_IDLE;
+      end
+    endcase
+
+    if (sample_ckpt_nxt) begin
+      ckpt_pend_nxt = ckpt_pend_nxt + PEND_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r        <= ST_IDLE;
+      phase_r        <= '0;
+      edge_r         <= '0;
+      pos_r          <= '0;
+      pos_last_r     <= POS_W'(1);
+      ckpt_phase_r   <= '0;
+      ckpt_pend_r    <= '0;
+      reseed_used_r  <= '0;
+      init_left_r    <= '0;
+      cap_seen_r     <= '0;
+      cap_win_r      <= 1'b0;
+      abort_r        <= 1'b0;
+      final_seen_r   <= 1'b0;
+      adv_r          <= 1'b0;
+      init_adv_r     <= 1'b0;
+      reseed_r       <= 1'b0;
+      comp_clear_r   <= 1'b0;
+      sample_r       <= 1'b0;
+      sample_valid_r <= 1'b0;
+      sample_ckpt_r  <= 1'b0;
+      sample_final_r <= 1'b0;
+      mask_swap_r    <= 1'b0;
+      unload_pat_r   <= '0;
+      misr_clear_r   <= 1'b0;
+      shift_en_r     <= 1'b0;
+      shift_edge_r   <= 1'b0;
+      cap_start_r    <= 1'b0;
+      cap_pulse_r    <= 1'b0;
+      pat_load_r     <= 1'b0;
+      pat_idx_r      <= '0;
+      strobe_r       <= 1'b0;
+      done_r         <= 1'b0;
+      aborted_r      <= 1'b0;
+      pat_done_r     <= '0;
+    end else begin
+      state_r        <= state_nxt;
+      phase_r        <= phase_nxt;
+      edge_r         <= edge_nxt;
+      pos_r          <= pos_nxt;
+      pos_last_r     <= pos_last_nxt;
+      ckpt_phase_r   <= ckpt_phase_nxt;
+      ckpt_pend_r    <= ckpt_pend_nxt;
+      reseed_used_r  <= reseed_used_nxt;
+      init_left_r    <= init_left_nxt;
+      cap_seen_r     <= cap_seen_nxt;
+      cap_win_r      <= cap_win_nxt;
+      abort_r        <= abort_nxt;
+      final_seen_r   <= final_seen_nxt;
+      adv_r          <= adv_nxt;
+      init_adv_r     <= init_adv_nxt;
+      reseed_r       <= reseed_nxt;
+      comp_clear_r   <= comp_clear_nxt;
+      sample_r       <= sample_nxt;
+      sample_valid_r <= sample_valid_nxt;
+      sample_ckpt_r  <= sample_ckpt_nxt;
+      sample_final_r <= sample_final_nxt;
+      mask_swap_r    <= mask_swap_nxt;
+      unload_pat_r   <= unload_pat_nxt;
+      misr_clear_r   <= misr_clear_nxt;
+      shift_en_r     <= shift_en_nxt;
+      shift_edge_r   <= shift_go;
+      cap_start_r    <= cap_start_nxt;
+      cap_pulse_r    <= cap_pulse_nxt;
+      pat_load_r     <= pat_load_nxt;
+      pat_idx_r      <= pat_idx_nxt;
+      strobe_r       <= strobe_nxt;
+      done_r         <= done_nxt;
+      aborted_r      <= aborted_nxt;
+      pat_done_r     <= pat_done_nxt;
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  assign o_shift_en      = {NUM_DOMAINS{shift_go}};
+  assign o_shift_edge    = shift_edge_r;
+  assign o_done          = done_r;
+  assign o_aborted       = aborted_r;
+  assign o_pat_done      = pat_done_r;
+  assign o_adv           = adv_r;
+  assign o_init_adv      = init_adv_r;
+  assign o_reseed        = reseed_r;
+  assign o_comp_clear    = comp_clear_r;
+  assign o_sample        = sample_r;
+  assign o_sample_valid  = sample_valid_r;
+  assign o_sample_ckpt   = sample_ckpt_r;
+  assign o_sample_final  = sample_final_r;
+  assign o_mask_swap     = mask_swap_r;
+  assign o_unload_pat    = unload_pat_r;
+  assign o_misr_clear    = misr_clear_r;
+  assign o_cap_start     = cap_start_r;
+  assign o_cap_pulse     = cap_pulse_r;
+  assign o_pat_load      = pat_load_r;
+  assign o_pat_idx       = pat_idx_r;
+  assign o_tester_strobe = strobe_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  localparam int unsigned GAP_W = 10;
+
+  logic [  LEN_W:0] adv_count_r;
+  logic [  LEN_W:0] edge_count_r;
+  logic [GAP_W-1:0] gap_cycles_r;
+  logic             stall_r;
+  logic             default_timing;
+  logic             strobe_q_r;
+  logic             shadow_q_r;
+
+  always_ff @(posedge i_clk) begin
+    strobe_q_r <= o_tester_strobe;
+    shadow_q_r <= i_shadow_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      adv_count_r  <= '0;
+      edge_count_r <= '0;
+      gap_cycles_r <= '0;
+      stall_r      <= 1'b0;
+    end else begin
+      if (o_pat_load) begin
+        adv_count_r <= (LEN_W + 1)'(1);
+      end else if (o_adv) begin
+        adv_count_r <= adv_count_r + 1'b1;
+      end
+      if (o_pat_load) begin
+        edge_count_r <= '0;
+      end else if (o_shift_edge) begin
+        edge_count_r <= edge_count_r + 1'b1;
+      end
+      if (o_shift_edge) begin
+        gap_cycles_r <= '0;
+      end else if (gap_cycles_r != '1) begin
+        gap_cycles_r <= gap_cycles_r + 1'b1;
+      end
+      if (o_cap_start) begin
+        stall_r <= 1'b0;
+      end else if ((state_r == ST_WIN) && cap_ready && !load_ok) begin
+        stall_r <= 1'b1;
+      end
+    end
+  end
+
+  // N = 2, pre_settle 2, gap 1, post_settle 2, double pulses, LBIST
+  assign default_timing = !comp && (i_div == DIV_2) && (i_cfg.pre_settle == 4'd2)
+                          && (i_cfg.gap == 4'd1) && (i_cfg.post_settle == 4'd2)
+                          && (i_cfg.pulse_mode == {NUM_DOMAINS{PULSE_DOUBLE}});
+
+  // Exactly L stimulus advances and L shift edges per pattern
+  a_adv_per_pattern :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_sample && !o_adv |-> adv_count_r == (LEN_W + 1)'(i_cfg.shift_len));
+
+  a_edges_per_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_sample && !o_adv |-> edge_count_r == (LEN_W + 1)'(i_cfg.shift_len));
+
+  // Window of the default timing within 9N
+  a_window_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_shift_edge && (edge_count_r == '0) && (phase_r != '0) && default_timing && !stall_r
+    |-> gap_cycles_r + 1'b1 <= GAP_W'(18));
+
+  // Ring controls never meet
+  a_adv_reseed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_adv && o_reseed));
+
+  a_adv_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_adv && o_init_adv));
+
+  a_clear_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_comp_clear |-> !o_adv && !o_init_adv && !o_reseed);
+
+  a_reseed_from_shadow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_reseed |-> shadow_q_r);
+
+  // Tester strobe one cycle ahead of every ring step in compression mode
+  a_strobe_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    comp && (o_adv || o_init_adv) |-> strobe_q_r);
+
+  a_strobe_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tester_strobe && !abort_r && !i_abort |=> o_adv || o_init_adv);
+
+  // Handshakes
+  a_ckpt_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ckpt_done |-> ckpt_pend_r != '0);
+
+  a_cap_done_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |i_cap_done |-> state_r == ST_WIN);
+
+  a_cap_done_together :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_cap_done == '0) || (&i_cap_done));
+
+  a_done_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
+
+  a_sample_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_sample_valid || o_sample_ckpt || o_sample_final) |-> o_sample);
+`endif
+
 endmodule

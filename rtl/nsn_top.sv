@@ -280,6 +280,7 @@ module nsn_top
 
   logic [NUM_DOMAINS-1:0] shift_en;
   logic                   cap_start;
+  logic                   cap_pulse;
   logic [NUM_DOMAINS-1:0] cap_done;
   logic                   pat_load;
   logic [PAT_W-1:0]       pat_idx;
@@ -565,6 +566,7 @@ module nsn_top
     .i_ckpt_fail    (ckpt_fail),
     .o_shift_en     (shift_en),
     .o_cap_start    (cap_start),
+    .o_cap_pulse    (cap_pulse),
     .i_cap_done     (cap_done),
     .o_pat_load     (pat_load),
     .o_pat_idx      (pat_idx),
@@ -650,20 +652,19 @@ module nsn_top
   // Clock controllers
   // ==========================================================================
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_occ
-    nsn_occ u_occ (
-      .i_clk        (i_clk),
-      .i_rst_n      (rst_n),
-      .i_run        (test_mode),
-      .i_shift_en   (shift_en[d]),
-      .i_cap_start  (cap_start),
-      .i_pulse_mode (cfg.pulse_mode[d]),
-      .i_offset     ('0),
-      .i_pre_settle (cfg.pre_settle),
-      .i_post_settle(cfg.post_settle),
-      .i_abort      (seq_abort),
-      .o_cap_done   (cap_done[d]),
-      .o_scan_en    (o_scan_en[d]),
-      .o_cut_clk    (o_cut_clk[d])
+    nsn_occ #(
+      .DOMAIN(d)
+    ) u_occ (
+      .i_clk      (i_clk),
+      .i_rst_n    (rst_n),
+      .i_cfg      (cfg),
+      .i_run      (test_mode),
+      .i_shift_en (shift_en[d]),
+      .i_cap_start(cap_start),
+      .i_cap_pulse(cap_pulse),
+      .o_cap_done (cap_done[d]),
+      .o_scan_en  (o_scan_en[d]),
+      .o_cut_clk  (o_cut_clk[d])
     );
   end
 

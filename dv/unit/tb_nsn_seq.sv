@@ -1,0 +1,1118 @@
+// ============================================================================
+// tb_nsn_seq.sv : sequencer and clock controller unit test
+// ============================================================================
+
+// The monitors run on the falling edge and update their model at once
+/* verilator lint_off BLKSEQ */
+
+module tb_nsn_seq;
+  import nsn_pkg::*;
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+  localparam int HALF = 5;
+  localparam int PERIOD = 2 * HALF;
+  localparam int WATCHDOG = 200_000;
+  localparam int RUN_LIMIT = 40_000;
+  localparam int MAX_REC = 8;
+
+  // ==========================================================================
+  // Clock, pin reset and watchdog
+  // ==========================================================================
+  logic clk;
+  logic rst_pin_n;
+  logic rst_n;
+  int   cycle;
+  int   errors;
+
+  initial begin
+    clk = 1'b0;
+    forever #HALF clk = ~clk;
+  end
+
+  initial begin
+    cycle  = 0;
+    errors = 0;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $fatal(1, "tb_nsn_seq: watchdog expired at cycle %0d", cycle);
+    end
+  end
+
+  nsn_rst_sync u_rst_sync (
+      .i_clk  (clk),
+      .i_rst_n(rst_pin_n),
+      .o_rst_n(rst_n)
+  );
+
+  // ==========================================================================
+  // Design under test
+  // ==========================================================================
+  cfg_t                   cfg;
+  logic                   run;
+  logic                   start;
+  logic                   abort;
+  div_e                   div;
+  logic                   shift_edge;
+  logic                   done;
+  logic                   aborted;
+  logic [      PAT_W-1:0] pat_done;
+  logic                   adv;
+  logic                   init_adv;
+  logic                   reseed;
+  logic                   comp_clear;
+  logic                   shadow_valid;
+  logic [      PAT_W-1:0] shadow_pat;
+  logic                   sample;
+  logic                   sample_valid;
+  logic                   sample_ckpt;
+  logic                   sample_final;
+  logic                   mask_swap;
+  logic [      PAT_W-1:0] unload_pat;
+  logic                   misr_clear;
+  logic                   ckpt_done;
+  logic                   ckpt_fail;
+  logic                   final_done;
+  logic [NUM_DOMAINS-1:0] shift_en;
+  logic                   cap_start;
+  logic                   cap_pulse;
+  logic [NUM_DOMAINS-1:0] cap_done;
+  logic                   pat_load;
+  logic [      PAT_W-1:0] pat_idx;
+  logic                   strobe;
+  logic [NUM_DOMAINS-1:0] scan_en;
+  logic [NUM_DOMAINS-1:0] cut_clk;
+
+  nsn_seq u_seq (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_cfg          (cfg),
+      .i_start        (start),
+      .i_abort        (abort),
+      .i_div          (div),
+      .o_shift_edge   (shift_edge),
+      .o_done         (done),
+      .o_aborted      (aborted),
+      .o_pat_done     (pat_done),
+      .o_adv          (adv),
+      .o_init_adv     (init_adv),
+      .o_reseed       (reseed),
+      .o_comp_clear   (comp_clear),
+      .i_shadow_valid (shadow_valid),
+      .i_shadow_pat   (shadow_pat),
+      .o_sample       (sample),
+      .o_sample_valid (sample_valid),
+      .o_sample_ckpt  (sample_ckpt),
+      .o_sample_final (sample_final),
+      .o_mask_swap    (mask_swap),
+      .o_unload_pat   (unload_pat),
+      .o_misr_clear   (misr_clear),
+      .i_ckpt_done    (ckpt_done),
+      .i_ckpt_fail    (ckpt_fail),
+      .i_final_done   (final_done),
+      .o_shift_en     (shift_en),
+      .o_cap_start    (cap_start),
+      .o_cap_pulse    (cap_pulse),
+      .i_cap_done     (cap_done),
+      .o_pat_load     (pat_load),
+      .o_pat_idx      (pat_idx),
+      .o_tester_strobe(strobe)
+  );
+
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_occ
+    nsn_occ #(
+        .DOMAIN(d)
+    ) u_occ (
+        .i_clk      (clk),
+        .i_rst_n    (rst_n),
+        .i_cfg      (cfg),
+        .i_run      (run),
+        .i_shift_en (shift_en[d]),
+        .i_cap_start(cap_start),
+        .i_cap_pulse(cap_pulse),
+        .o_cap_done (cap_done[d]),
+        .o_scan_en  (scan_en[d]),
+        .o_cut_clk  (cut_clk[d])
+    );
+  end
+
+  // Test points and bounding, fed by a ring that changes every cycle
+  logic [      RING_W-1:0] ring;
+  logic                    tpx_test_mode;
+  logic [2*XB_CLASSES-1:0] xb_sel;
+  logic [    XB_RND_W-1:0] xb_rnd;
+  logic [   TP_GROUPS-1:0] tp_en;
+  logic [    TP_RND_W-1:0] tp_rnd;
+
+  always @(posedge clk) begin
+    ring <= {ring[RING_W-2:0], ring[RING_W-1] ^ ring[RING_W-2]} ^ RING_W'(cycle);
+  end
+
+  nsn_tpx u_tpx (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_cfg      (cfg),
+      .i_test_mode(run),
+      .i_pat_load (pat_load),
+      .i_pat_idx  (pat_idx),
+      .i_ring     (ring),
+      .o_test_mode(tpx_test_mode),
+      .o_xb_sel   (xb_sel),
+      .o_xb_rnd   (xb_rnd),
+      .o_tp_en    (tp_en),
+      .o_tp_rnd   (tp_rnd)
+  );
+
+  // ==========================================================================
+  // Stand-in responders
+  // ==========================================================================
+  // Seed stream: the initial record, then reseed records in order
+  int   rec_pat   [MAX_REC];
+  int   rec_count;
+  int   rec_next;
+  int   seed_delay;
+  int   seed_timer;
+
+  always @(posedge clk) begin
+    if (!rst_n || !run) begin
+      shadow_valid <= 1'b0;
+      shadow_pat   <= '0;
+      rec_next     <= 0;
+      seed_timer   <= 2;
+    end else if (reseed) begin
+      shadow_valid <= 1'b0;
+      seed_timer   <= seed_delay;
+    end else if (!shadow_valid && rec_next < rec_count) begin
+      if (seed_timer == 0) begin
+        shadow_valid <= 1'b1;
+        shadow_pat   <= PAT_W'(rec_pat[rec_next]);
+        rec_next     <= rec_next + 1;
+      end else begin
+        seed_timer <= seed_timer - 1;
+      end
+    end
+  end
+
+  // Checkpoint and final compare, fixed latency
+  int ckpt_delay;
+  int final_delay;
+  int fail_at;  // checkpoint index that fails, -1 for none
+  int ckpt_timer;
+  int ckpt_index;
+  int final_timer;
+
+  always @(posedge clk) begin
+    if (!rst_n || !run) begin
+      ckpt_done   <= 1'b0;
+      ckpt_fail   <= 1'b0;
+      final_done  <= 1'b0;
+      ckpt_timer  <= -1;
+      ckpt_index  <= 0;
+      final_timer <= -1;
+    end else begin
+      ckpt_done  <= 1'b0;
+      final_done <= 1'b0;
+      if (sample_ckpt) begin
+        ckpt_timer <= ckpt_delay;
+      end else if (ckpt_timer == 0) begin
+        ckpt_done  <= 1'b1;
+        ckpt_timer <= -1;
+        ckpt_index <= ckpt_index + 1;
+        if (ckpt_index == fail_at) begin
+          ckpt_fail <= 1'b1;
+        end
+      end else if (ckpt_timer > 0) begin
+        ckpt_timer <= ckpt_timer - 1;
+      end
+      if (sample_final) begin
+        final_timer <= final_delay;
+      end else if (final_timer == 0) begin
+        final_done  <= 1'b1;
+        final_timer <= -1;
+      end else if (final_timer > 0) begin
+        final_timer <= final_timer - 1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Glitch monitor
+  // ==========================================================================
+  // Every high pulse must start on a rising i_clk edge and last a full high
+  // phase, every low phase at least a high phase.
+  int glitch_errors;
+
+  initial glitch_errors = 0;
+
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_glitch
+    realtime rise_time;
+    realtime fall_time;
+
+    initial begin
+      rise_time = -1.0;
+      fall_time = -1.0;
+    end
+
+    always @(posedge cut_clk[d]) begin
+      rise_time = $realtime;
+      if ((int'($realtime) % PERIOD) != HALF) begin
+        $error("domain %0d: rising edge at %0t off the clock", d, $realtime);
+        glitch_errors++;
+      end
+      if (fall_time >= 0.0 && ($realtime - fall_time) < real'(HALF)) begin
+        $error("domain %0d: low phase of %0t", d, $realtime - fall_time);
+        glitch_errors++;
+      end
+    end
+
+    always @(negedge cut_clk[d]) begin
+      fall_time = $realtime;
+      if (rise_time >= 0.0 && ($realtime - rise_time) != real'(HALF)) begin
+        $error("domain %0d: high pulse of %0t", d, $realtime - rise_time);
+        glitch_errors++;
+      end
+    end
+  end
+
+  // Gated rising edges per domain, read at the following falling clock edge
+  int gate_rises[NUM_DOMAINS];
+
+  initial begin
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      gate_rises[d] = 0;
+    end
+  end
+
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_count
+    always @(posedge cut_clk[d]) begin
+      gate_rises[d]++;
+    end
+  end
+
+  // ==========================================================================
+  // Reference model of the run
+  // ==========================================================================
+  // Expected figures, set by each test
+  int exp_pat;  // P
+  int exp_len;  // L
+  int exp_ckpt;  // C
+  int exp_n;  // divide of the run without soft start
+  bit exact;  // no waits expected: exact cycle table
+  int soft_shifts;  // kon soft start emulation, 0 off
+  int abort_at_win;  // abort in the window after this phase, -1 none
+  int abort_win_cycle;  // window cycle of that abort
+  int abort_at_edge;  // abort after this many edges of phase 1, -1 none
+  bit expect_abort;
+  bit expect_early;
+  int exp_pat_done;
+
+  // Table values
+  int np                                                                [NUM_DOMAINS];
+  int first                                                             [NUM_DOMAINS];
+  int rise_cap;
+  int rise_settle;
+  int init_total;
+
+  task automatic compute_table();
+    int pre;
+    int post;
+    int t;
+    bit any;
+    pre  = (cfg.pre_settle == 0) ? 1 : int'(cfg.pre_settle);
+    post = (cfg.post_settle == 0) ? 1 : int'(cfg.post_settle);
+    t    = 2 + pre;
+    any  = 1'b0;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      np[d] = (cfg.pulse_mode[d] == PULSE_DOUBLE) ? 2 : (cfg.pulse_mode[d] == PULSE_SINGLE) ? 1 : 0;
+      first[d] = -100;
+      if (np[d] > 0) begin
+        if (any) t = t + int'(cfg.gap);
+        first[d] = t;
+        t        = t + np[d];
+        any      = 1'b1;
+      end
+    end
+    rise_cap    = t + post;
+    rise_settle = 2 + pre + post;
+    init_total  = (cfg.comp_init_adv == 0) ? 8 : int'(cfg.comp_init_adv);
+    if (cfg.comp_mask_en) init_total = init_total + 2;
+  endtask
+
+  function automatic int div_n(div_e sel);
+    return (sel == DIV_4) ? 4 : (sel == DIV_8) ? 8 : 2;
+  endfunction
+
+  // Monitor state
+  bit   mon_on;
+  int   mcyc;
+  int   run_cycles;
+  int   phase;  // current shift phase, -1 before the first load
+  int   edges;  // shift edges in the phase
+  int   advs;  // stimulus advances since the load advance
+  int   samples;
+  int   valid_total;
+  int   sample_total;
+  int   ckpt_marks;
+  int   final_marks;
+  int   win_start;  // cycle 0 of the current window
+  bit   win_capture;  // window with capture pulses
+  bit   in_window;
+  int   win_caps                                                   [NUM_DOMAINS];
+  int   win_clears;
+  int   win_inits;
+  int   load_cycle;
+  int   last_edge_cycle;
+  int   period_div;  // divide in force for the period that started
+  div_e div_before;  // divide driven in the previous cycle
+  int   reseed_cycle;
+  int   reseed_pat;
+  int   ckpt_done_cycle;
+  int   ckpt_mark_cycle;
+  bit   ckpt_open;
+  int   misr_clears;
+  int   final_done_cycle;
+  int   abort_cycle;
+  int   window_len_max;
+  int   phase_edges_total;
+  bit   prev_scan_en                                               [NUM_DOMAINS];
+  int   prev_rises                                                 [NUM_DOMAINS];
+  bit   prev_strobe;
+  bit   prev_shift_edge;
+  bit   done_seen;
+  int   done_aborted;
+  int   done_pat_done;
+
+  task automatic model_reset();
+    phase             = -1;
+    edges             = 0;
+    advs              = 0;
+    samples           = 0;
+    valid_total       = 0;
+    sample_total      = 0;
+    ckpt_marks        = 0;
+    final_marks       = 0;
+    in_window         = 1'b0;
+    win_capture       = 1'b0;
+    win_start         = -1000;
+    load_cycle        = -1000;
+    last_edge_cycle   = -1000;
+    reseed_cycle      = -1000;
+    reseed_pat        = -1;
+    ckpt_done_cycle   = -1000;
+    ckpt_mark_cycle   = -1000;
+    ckpt_open         = 1'b0;
+    misr_clears       = 0;
+    period_div        = div_n(div);
+    final_done_cycle  = -1000;
+    abort_cycle       = -1;
+    window_len_max    = 0;
+    phase_edges_total = 0;
+    done_seen         = 1'b0;
+    done_aborted      = 0;
+    done_pat_done     = -1;
+    win_clears        = 0;
+    win_inits         = 0;
+    run_cycles        = 0;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      win_caps[d] = 0;
+    end
+  endtask
+
+  function automatic void fail(string msg);
+    $error("cycle %0d: %s", mcyc, msg);
+    errors++;
+  endfunction
+
+  // Compression: cycle of the load advance in a window
+  function automatic int comp_load_cycle(int rise, int n);
+    int c;
+    c = 1 + (init_total + 1) * n;
+    while (c < rise) c = c + n;
+    return c;
+  endfunction
+
+  // Test-point phase by counting the bounds reached
+  function automatic logic [TP_GROUPS-1:0] expected_tp_en(int p);
+    int q;
+    q = 0;
+    for (int b = 0; b < TP_PHASES - 1; b++) begin
+      if (p >= int'(cfg.tp_bound[b])) q = b + 1;
+    end
+    return cfg.tp_enable ? cfg.tp_groups[q] : '0;
+  endfunction
+
+  bit                   prev_rst_n;
+  bit                   prev_run;
+  bit                   prev_pat_load;
+  logic [    PAT_W-1:0] prev_pat_idx;
+  logic [         23:0] prev_ring;
+  logic [ XB_RND_W-1:0] prev_xb_rnd;
+  logic [ TP_RND_W-1:0] prev_tp_rnd;
+  logic [TP_GROUPS-1:0] prev_tp_en;
+  int                   tp_loads;
+
+  always @(negedge clk) begin
+    bit gated[NUM_DOMAINS];
+    bit shift_pulse;
+    bit cap_any;
+    int wc;
+    int rise;
+    bit expect_se;
+
+    mcyc = mcyc + 1;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      gated[d]      = (gate_rises[d] != prev_rises[d]);
+      prev_rises[d] = gate_rises[d];
+    end
+
+    if (!mon_on || !run) begin
+      run_cycles = 0;
+    end else begin
+      run_cycles++;
+    end
+
+    if (mon_on && run && run_cycles > 2) begin
+      // ------------------------------------------------------------------
+      // Edges of the previous cycle
+      // ------------------------------------------------------------------
+      shift_pulse = 1'b0;
+      cap_any     = 1'b0;
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        if (gated[d] && prev_scan_en[d]) shift_pulse = 1'b1;
+        if (gated[d] && !prev_scan_en[d]) cap_any = 1'b1;
+      end
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        if (shift_pulse && !(gated[d] && prev_scan_en[d])) begin
+          fail($sformatf("shift pulse missing in domain %0d", d));
+        end
+      end
+
+      if (shift_pulse != prev_shift_edge) begin
+        fail($sformatf("shift edge flag %0b against gated edge %0b", prev_shift_edge, shift_pulse));
+      end
+
+      if (shift_pulse) begin
+        // pulse cycle is mcyc - 1
+        if (abort_cycle >= 0 && (mcyc - 1) > abort_cycle) begin
+          fail("shift edge after abort");
+        end
+        if (phase < 0) begin
+          fail("shift edge before the first load advance");
+        end
+        if (edges == 0) begin
+          if ((mcyc - 1) != load_cycle + 1) begin
+            fail($sformatf("first edge %0d cycles after the load advance", mcyc - 1 - load_cycle));
+          end
+          if (ckpt_open && (ckpt_done_cycle <= ckpt_mark_cycle
+              || ckpt_done_cycle >= mcyc - 1)) begin
+            fail("shift edge before the checkpoint compare finished");
+          end
+          ckpt_open = 1'b0;
+          if (phase > 0) begin
+            if ((mcyc - 1) - last_edge_cycle > window_len_max) begin
+              window_len_max = (mcyc - 1) - last_edge_cycle;
+            end
+          end
+        end else begin
+          if ((mcyc - 1) - last_edge_cycle != period_div) begin
+            fail($sformatf(
+                 "shift period %0d, expected %0d", (mcyc - 1) - last_edge_cycle, period_div));
+          end
+        end
+        period_div      = div_n(div_before);
+        last_edge_cycle = mcyc - 1;
+        edges++;
+        phase_edges_total++;
+        if (edges == exp_len) begin
+          in_window   = (phase < exp_pat);
+          win_capture = 1'b1;
+          win_start   = mcyc - 1;
+          win_clears  = 0;
+          win_inits   = 0;
+          for (int d = 0; d < NUM_DOMAINS; d++) begin
+            win_caps[d] = 0;
+          end
+        end else if (edges > exp_len) begin
+          fail("more than L shift edges in a phase");
+        end
+      end
+
+      if (cap_any) begin
+        for (int d = 0; d < NUM_DOMAINS; d++) begin
+          if (gated[d] && !prev_scan_en[d]) begin
+            wc = mcyc - 1 - win_start;
+            if (!in_window || !win_capture) begin
+              fail($sformatf("capture pulse in domain %0d outside a capture window", d));
+            end else if (wc < first[d] || wc >= first[d] + np[d]) begin
+              fail($sformatf(
+                   "capture pulse in domain %0d at window cycle %0d, expected %0d to %0d",
+                   d,
+                   wc,
+                   first[d],
+                   first[d] + np[d] - 1
+                   ));
+            end
+            win_caps[d]++;
+          end
+        end
+      end
+
+      // ------------------------------------------------------------------
+      // Outputs of this cycle
+      // ------------------------------------------------------------------
+      wc   = mcyc - win_start;
+      rise = win_capture ? rise_cap : rise_settle;
+
+      if (in_window && wc <= rise + 1) begin
+        for (int d = 0; d < NUM_DOMAINS; d++) begin
+          expect_se = ((wc < 2) && win_capture) || (wc >= rise);
+          if (scan_en[d] != expect_se && (exact || wc < rise)) begin
+            fail($sformatf("scan enable %0b in domain %0d at window cycle %0d", scan_en[d], d, wc));
+          end
+        end
+      end
+
+
+      if (reseed) begin
+        if (!shadow_valid) fail("reseed with an empty shadow");
+        reseed_cycle = mcyc;
+        reseed_pat   = int'(shadow_pat);
+        if (phase < 0 && shadow_pat == 0) begin
+          // initial seed opens the settle window, cycle 1 is the reseed
+          in_window   = 1'b1;
+          win_capture = 1'b0;
+          win_start   = mcyc - 1;
+          win_clears  = 0;
+          win_inits   = 0;
+        end
+      end
+
+      if (comp_clear) begin
+        win_clears++;
+        if (wc != 2) fail($sformatf("compression clear at window cycle %0d", wc));
+      end
+
+      if (init_adv) begin
+        win_inits++;
+        if (!cfg.comp_mode) fail("init advance in LBIST mode");
+        if (wc != 1 + win_inits * period_div) begin
+          fail($sformatf("init advance %0d at window cycle %0d", win_inits, wc));
+        end
+      end
+
+      if (cfg.comp_mode) begin
+        if (prev_strobe != (adv || init_adv)) begin
+          fail($sformatf("strobe %0b ahead of ring step %0b", prev_strobe, adv || init_adv));
+        end
+      end else if (strobe) begin
+        fail("tester strobe in LBIST mode");
+      end
+
+      if (pat_load) begin
+        if (!adv) fail("load advance without advance");
+        if (int'(pat_idx) != phase + 1) begin
+          fail($sformatf("load advance of pattern %0d, expected %0d", pat_idx, phase + 1));
+        end
+        if (phase >= 0) begin
+          if (advs != exp_len) fail($sformatf("%0d stimulus advances in pattern %0d", advs, phase));
+          if (edges != exp_len) fail($sformatf("%0d shift edges in phase %0d", edges, phase));
+          if (samples != exp_len) fail($sformatf("%0d samples in phase %0d", samples, phase));
+        end
+        for (int d = 0; d < NUM_DOMAINS; d++) begin
+          if (scan_en[d] !== 1'b1) fail("load advance with scan enable low");
+          if (win_capture && win_caps[d] != np[d]) begin
+            fail($sformatf("domain %0d gave %0d capture pulses, expected %0d", d, win_caps[d], np[d]
+                 ));
+          end
+        end
+        if (exact) begin
+          if (cfg.comp_mode) begin
+            if (wc != comp_load_cycle(rise, period_div)) begin
+              fail($sformatf(
+                   "compression load advance at window cycle %0d, expected %0d",
+                   wc,
+                   comp_load_cycle(
+                       rise, period_div
+                   )
+                   ));
+            end
+          end else if (wc != rise) begin
+            fail($sformatf("load advance at window cycle %0d, expected %0d", wc, rise));
+          end
+        end else if (wc < rise) begin
+          fail("load advance before scan enable returned");
+        end
+        if (cfg.comp_mode) begin
+          if (win_clears != 1) fail("no compression clear before the load advance");
+          if (win_inits != init_total) begin
+            fail($sformatf("%0d init advances, expected %0d", win_inits, init_total));
+          end
+        end
+        // a record for this pattern must have been taken just before
+        if (!cfg.comp_mode && phase + 1 > 0) begin
+          for (int r = 1; r < rec_count; r++) begin
+            if (rec_pat[r] == phase + 1 && reseed_cycle != mcyc - 1) begin
+              fail($sformatf("record of pattern %0d not reseeded before its load", phase + 1));
+            end
+          end
+        end
+        if (reseed_cycle == mcyc - 1 && phase >= 0 && reseed_pat != phase + 1) begin
+          fail($sformatf("reseed of record %0d at load of %0d", reseed_pat, phase + 1));
+        end
+        phase      = phase + 1;
+        edges      = 0;
+        samples    = 0;
+        advs       = 1;
+        load_cycle = mcyc;
+        in_window  = 1'b0;
+      end else if (adv) begin
+        advs++;
+        if (mcyc != last_edge_cycle + 1) fail("stimulus advance outside an advance cycle");
+      end
+
+      if (sample) begin
+        samples++;
+        sample_total++;
+        if (mcyc != last_edge_cycle + 1) fail("sample outside an advance cycle");
+        if (sample_valid != (phase != 0)) fail("sample valid wrong");
+        if (sample_valid) valid_total++;
+        if (samples == exp_len) begin
+          if (adv) fail("advance after the last shift edge");
+          if (sample_ckpt != (exp_ckpt > 0 && phase >= exp_ckpt && (phase % exp_ckpt) == 0)) begin
+            fail($sformatf("checkpoint mark %0b in phase %0d", sample_ckpt, phase));
+          end
+          if (sample_final != (phase == exp_pat)) fail("final mark wrong");
+        end else if (!adv || sample_ckpt || sample_final) begin
+          fail("mid-phase sample flags wrong");
+        end
+        if (sample_ckpt) begin
+          ckpt_marks++;
+          ckpt_open       = 1'b1;
+          ckpt_mark_cycle = mcyc;
+        end
+        if (sample_final) final_marks++;
+      end
+
+      if (mask_swap) begin
+        if (wc != 2 || !win_capture) fail("mask swap outside the window start");
+        if (int'(unload_pat) != phase) fail("mask swap with the wrong pattern");
+      end
+
+      if (misr_clear) misr_clears++;
+      if (ckpt_done) ckpt_done_cycle = mcyc;
+      if (final_done) final_done_cycle = mcyc;
+
+      if (done) begin
+        done_seen     = 1'b1;
+        done_aborted  = int'(aborted);
+        done_pat_done = int'(pat_done);
+        if (!aborted && !expect_early && final_done_cycle < 0)
+          fail("done before the final compare");
+        if (misr_clears != 1) fail("MISR clear not pulsed once at the start");
+      end
+    end
+
+    // Test points and bounding, one cycle behind their inputs
+    if (rst_n && prev_rst_n) begin
+      if (tpx_test_mode != prev_run) fail("test mode not registered");
+      if (!prev_run) begin
+        if (xb_sel != '0 || xb_rnd != '0 || tp_rnd != '0 || tp_en != '0) begin
+          fail("bounding or test-point output outside test mode");
+        end
+      end else begin
+        if (xb_sel != cfg.xb_sel) fail("bounding select differs from the record");
+        if (prev_pat_load) begin
+          if (xb_rnd != prev_ring[15:0] || tp_rnd != prev_ring[23:16]) begin
+            fail("random bits not taken from the ring of the load advance");
+          end
+          if (tp_en != expected_tp_en(int'(prev_pat_idx))) begin
+            fail($sformatf("test-point enables %h for pattern %0d", tp_en, prev_pat_idx));
+          end
+          tp_loads++;
+        end else if (xb_rnd != prev_xb_rnd || tp_rnd != prev_tp_rnd || tp_en != prev_tp_en) begin
+          fail("test-point outputs changed without a load advance");
+        end
+      end
+    end
+    prev_rst_n    = rst_n;
+    prev_run      = run;
+    prev_pat_load = pat_load;
+    prev_pat_idx  = pat_idx;
+    prev_ring     = ring[23:0];
+    prev_xb_rnd   = xb_rnd;
+    prev_tp_rnd   = tp_rnd;
+    prev_tp_en    = tp_en;
+
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      prev_scan_en[d] = scan_en[d];
+    end
+    prev_strobe     = strobe;
+    prev_shift_edge = shift_edge;
+    div_before      = div;
+  end
+
+  // ==========================================================================
+  // Stimulus: kon stand-in
+  // ==========================================================================
+  int edge_count;
+
+  always @(posedge clk) begin
+    if (!run) begin
+      edge_count <= 0;
+    end else if (shift_edge) begin
+      edge_count <= edge_count + 1;
+    end
+  end
+
+  // Soft start: N = 8, then 4, then the programmed divide, changed between edges
+  always @(negedge clk) begin
+    if (run && soft_shifts > 0) begin
+      if (edge_count < soft_shifts) begin
+        div <= DIV_8;
+      end else if (edge_count < 2 * soft_shifts) begin
+        div <= DIV_4;
+      end else begin
+        div <= cfg.div_sel;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Test sequencing
+  // ==========================================================================
+  function automatic cfg_t default_cfg();
+    cfg_t c;
+    c               = '0;
+    c.pat_count     = 20'd6;
+    c.shift_len     = 11'd5;
+    c.div_sel       = DIV_2;
+    c.ckpt_interval = 16'd2;
+    c.pulse_mode    = {NUM_DOMAINS{PULSE_DOUBLE}};
+    c.gap           = 4'd1;
+    c.pre_settle    = 4'd2;
+    c.post_settle   = 4'd2;
+    c.tp_enable     = 1'b1;
+    c.tp_bound      = {20'd5, 20'd4, 20'd2};
+    c.tp_groups     = {8'h80, 8'h34, 8'h12, 8'h01};
+    c.xb_sel        = {XB_RANDOM, XB_ONE, XB_ZERO, XB_RANDOM};
+    return c;
+  endfunction
+
+  task automatic pin_reset();
+    @(negedge clk);
+    rst_pin_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_pin_n = 1'b1;
+    repeat (4) @(negedge clk);
+  endtask
+
+  task automatic setup(input cfg_t c, input div_e d);
+    cfg             = c;
+    div             = d;
+    exp_pat         = int'(c.pat_count);
+    exp_len         = int'(c.shift_len);
+    exp_ckpt        = int'(c.ckpt_interval);
+    exp_n           = div_n(d);
+    exact           = 1'b1;
+    soft_shifts     = 0;
+    abort_at_win    = -1;
+    abort_win_cycle = 0;
+    abort_at_edge   = -1;
+    expect_abort    = 1'b0;
+    expect_early    = 1'b0;
+    exp_pat_done    = exp_pat;
+    seed_delay      = 3;
+    ckpt_delay      = 3;
+    final_delay     = 4;
+    fail_at         = -1;
+    rec_count       = 1;
+    rec_pat[0]      = 0;
+    compute_table();
+    model_reset();
+  endtask
+
+  task automatic run_test(input string name);
+    int limit;
+    int errors_before;
+    errors_before = errors;
+    pin_reset();
+    model_reset();
+    mon_on = 1'b1;
+    @(negedge clk);
+    run = 1'b1;
+    repeat (3) @(negedge clk);
+    start = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
+    // Drive early in the high phase: the monitor count is then the previous
+    // cycle, and the abort is sampled at the end of the next one.
+    limit = 0;
+    while (!done_seen && limit < RUN_LIMIT) begin
+      @(posedge clk);
+      #2;
+      if (abort_at_win >= 0 && phase == abort_at_win && in_window && win_capture
+          && mcyc + 1 - win_start == abort_win_cycle && abort_cycle < 0) begin
+        abort       = 1'b1;
+        abort_cycle = mcyc + 1;
+      end else if (abort_at_edge >= 0 && phase == 1 && edges == abort_at_edge
+                   && abort_cycle < 0) begin
+        abort       = 1'b1;
+        abort_cycle = mcyc + 1;
+      end else begin
+        abort = 1'b0;
+      end
+      limit++;
+    end
+    @(negedge clk);
+    abort = 1'b0;
+    if (!done_seen) fail($sformatf("%s: no done within %0d cycles", name, RUN_LIMIT));
+    if (done_aborted != int'(expect_abort))
+      fail($sformatf("%s: aborted flag %0d", name, done_aborted));
+    if (done_pat_done != exp_pat_done) begin
+      fail($sformatf("%s: %0d patterns done, expected %0d", name, done_pat_done, exp_pat_done));
+    end
+    if (!expect_abort && !expect_early) begin
+      if (phase != exp_pat) fail($sformatf("%s: ended in phase %0d", name, phase));
+      if (edges != exp_len || samples != exp_len || advs != exp_len)
+        fail($sformatf("%s: last phase short", name));
+      if (sample_total != (exp_pat + 1) * exp_len)
+        fail($sformatf("%s: %0d samples", name, sample_total));
+      if (valid_total != exp_pat * exp_len)
+        fail($sformatf("%s: %0d valid samples", name, valid_total));
+      if (phase_edges_total != (exp_pat + 1) * exp_len) fail($sformatf("%s: edge total", name));
+      if (exp_ckpt > 0 && ckpt_marks != exp_pat / exp_ckpt)
+        fail($sformatf("%s: %0d checkpoints", name, ckpt_marks));
+      if (final_marks != 1) fail($sformatf("%s: final mark count %0d", name, final_marks));
+    end
+    if (expect_abort) begin
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        if (abort_at_win >= 0 && win_caps[d] != np[d]) begin
+          fail($sformatf(
+               "%s: domain %0d gave %0d capture pulses before the abort ended", name, d, win_caps[d]
+               ));
+        end
+        if (abort_at_win >= 0 && scan_en[d] !== 1'b1)
+          fail($sformatf("%s: scan enable not returned", name));
+      end
+    end
+    if (window_len_max > 0) begin
+      $display("tb_nsn_seq: %s N=%0d longest window %0d cycles (9N = %0d)", name, exp_n,
+               window_len_max, 9 * exp_n);
+    end
+    repeat (5) @(negedge clk);
+    mon_on = 1'b0;
+    run    = 1'b0;
+    repeat (5) @(negedge clk);
+    $display("tb_nsn_seq: %s %s", name, (errors == errors_before) ? "ok" : "FAILED");
+  endtask
+
+  // Window bound of the default timing for one divide
+  task automatic test_default(input div_e d);
+    cfg_t c;
+    c              = default_cfg();
+    c.div_sel      = d;
+    c.reseed_count = 16'd2;
+    setup(c, d);
+    rec_count  = 3;
+    rec_pat[1] = 2;
+    rec_pat[2] = 4;
+    run_test($sformatf("default_n%0d", div_n(d)));
+    if (window_len_max != rise_cap + 1) fail("default window length differs from the table");
+    if (window_len_max > 9 * div_n(d)) fail("default window longer than 9N");
+  endtask
+
+  initial begin
+    cfg       = '0;
+    run       = 1'b0;
+    start     = 1'b0;
+    abort     = 1'b0;
+    div       = DIV_2;
+    rst_pin_n = 1'b0;
+    mon_on    = 1'b0;
+    mcyc      = 0;
+    rec_count = 0;
+    ring      = RING_W'(64'h0123_4567_89AB_CDEF);
+    tp_loads  = 0;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      prev_scan_en[d] = 1'b0;
+      prev_rises[d]   = 0;
+    end
+    setup(default_cfg(), DIV_2);
+
+    // Default timing for N = 2, 4 and 8
+    test_default(DIV_2);
+    test_default(DIV_4);
+    test_default(DIV_8);
+
+    // Mixed pulses, slow checkpoint compare and late reseed records
+    begin
+      cfg_t c;
+      c               = default_cfg();
+      c.pat_count     = 20'd5;
+      c.shift_len     = 11'd3;
+      c.div_sel       = DIV_4;
+      c.ckpt_interval = 16'd2;
+      c.reseed_count  = 16'd2;
+      c.pulse_mode    = {PULSE_SINGLE, pulse_e'(2'd3), PULSE_DOUBLE, PULSE_SINGLE};
+      c.gap           = 4'd3;
+      c.pre_settle    = 4'd0;
+      c.post_settle   = 4'd5;
+      setup(c, DIV_4);
+      exact      = 1'b0;
+      ckpt_delay = 40;
+      seed_delay = 60;
+      rec_count  = 3;
+      rec_pat[1] = 1;
+      rec_pat[2] = 3;
+      run_test("mixed_waits");
+    end
+
+    // Same pulses with fast responders, exact table
+    begin
+      cfg_t c;
+      c             = default_cfg();
+      c.pulse_mode  = {PULSE_SINGLE, pulse_e'(2'd3), PULSE_DOUBLE, PULSE_SINGLE};
+      c.gap         = 4'd3;
+      c.pre_settle  = 4'd0;
+      c.post_settle = 4'd5;
+      setup(c, DIV_8);
+      run_test("mixed_exact");
+    end
+
+    // No pulse at all, one-edge patterns, checkpoint every pattern
+    begin
+      cfg_t c;
+      c               = default_cfg();
+      c.pat_count     = 20'd4;
+      c.shift_len     = 11'd1;
+      c.ckpt_interval = 16'd1;
+      c.pulse_mode    = {NUM_DOMAINS{PULSE_NONE}};
+      setup(c, DIV_2);
+      ckpt_delay = 0;
+      run_test("one_edge");
+    end
+
+    // Soft start: N = 8, 4, then 2, switched between shift edges
+    begin
+      cfg_t c;
+      c = default_cfg();
+      c.pat_count = 20'd3;
+      c.shift_len = 11'd7;
+      setup(c, DIV_8);
+      soft_shifts = 4;
+      run_test("soft_start");
+    end
+
+    // Compression with mask codes and three init advances
+    begin
+      cfg_t c;
+      c               = default_cfg();
+      c.comp_mode     = 1'b1;
+      c.comp_mask_en  = 1'b1;
+      c.comp_init_adv = 4'd3;
+      c.pat_count     = 20'd4;
+      setup(c, DIV_2);
+      run_test("comp_n2");
+      setup(c, DIV_4);
+      run_test("comp_n4");
+      c.comp_mask_en  = 1'b0;
+      c.comp_init_adv = 4'd0;
+      setup(c, DIV_8);
+      run_test("comp_n8");
+    end
+
+    // Early stop at the first failing checkpoint
+    begin
+      cfg_t c;
+      c = default_cfg();
+      c.early_stop = 1'b1;
+      setup(c, DIV_2);
+      fail_at      = 0;
+      expect_early = 1'b1;
+      exp_pat_done = 3;
+      run_test("early_stop");
+      if (phase != 2) fail("early stop did not end after the checkpoint window");
+    end
+
+    // Abort inside a capture window, among the pulses
+    begin
+      cfg_t c;
+      c = default_cfg();
+      setup(c, DIV_2);
+      abort_at_win    = 2;
+      abort_win_cycle = 6;
+      expect_abort    = 1'b1;
+      exp_pat_done    = 3;
+      run_test("abort_window");
+    end
+
+    // Abort in the middle of a shift phase
+    begin
+      cfg_t c;
+      c = default_cfg();
+      c.shift_len = 11'd9;
+      setup(c, DIV_4);
+      abort_at_edge = 4;
+      expect_abort  = 1'b1;
+      exp_pat_done  = 1;
+      run_test("abort_shift");
+    end
+
+    // Block reset in the middle of a shift phase
+    begin
+      cfg_t c;
+      int   glitches_before;
+      c = default_cfg();
+      c.shift_len = 11'd40;
+      setup(c, DIV_4);
+      pin_reset();
+      model_reset();
+      glitches_before = glitch_errors;
+      @(negedge clk);
+      run = 1'b1;
+      repeat (3) @(negedge clk);
+      start = 1'b1;
+      @(negedge clk);
+      start = 1'b0;
+      while (edge_count < 13) @(negedge clk);
+      // assert the pin in the high phase, just after a shift edge
+      @(posedge clk);
+      #1;
+      rst_pin_n = 1'b0;
+      repeat (4) @(negedge clk);
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        if (scan_en[d] !== 1'b0) fail("scan enable high in reset");
+      end
+      begin
+        int rises_before[NUM_DOMAINS];
+        for (int d = 0; d < NUM_DOMAINS; d++) rises_before[d] = gate_rises[d];
+        repeat (5) @(negedge clk);
+        for (int d = 0; d < NUM_DOMAINS; d++) begin
+          if (gate_rises[d] - rises_before[d] != 5) fail("clock not running in reset");
+        end
+      end
+      run       = 1'b0;
+      rst_pin_n = 1'b1;
+      repeat (5) @(negedge clk);
+      if (glitch_errors != glitches_before) fail("narrow pulse around the reset");
+      $display("tb_nsn_seq: %s %s", "reset_shift",
+               (glitch_errors == glitches_before) ? "ok" : "FAILED");
+    end
+
+    // A normal run after the reset
+    test_default(DIV_2);
+
+    if (tp_loads < 20)
+      fail($sformatf("only %0d load advances seen by the test-point check", tp_loads));
+    if (errors != 0 || glitch_errors != 0) begin
+      $fatal(1, "tb_nsn_seq: %0d errors, %0d clock errors", errors, glitch_errors);
+    end
+    $display("PASS tb_nsn_seq");
+    $finish;
+  end
+
+endmodule
