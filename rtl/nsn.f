@@ -16,6 +16,10 @@ rtl/nsn_tpx_ctrl_point.sv
 rtl/nsn_tpx_obs_point.sv
 rtl/nsn_fence.sv
 rtl/nsn_kon.sv
+rtl/nsn_fifo.sv
+rtl/nsn_secded.sv
+rtl/nsn_gld_port.sv
+rtl/nsn_gld_div.sv
 rtl/nsn_gld.sv
 rtl/nsn_acc.sv
 rtl/nsn_top.sv

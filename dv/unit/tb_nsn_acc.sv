@@ -1,0 +1,886 @@
+// ============================================================================
+// tb_nsn_acc.sv : unit testbench of the APB register bank
+// ============================================================================
+
+// Offsets and fields come from nsn_regs.svh, which test_regs_header writes
+// from the C header, so this testbench also checks the header against the RTL.
+module tb_nsn_acc;
+  import nsn_pkg::*;
+
+  `include "nsn_regs.svh"
+
+  localparam logic [31:0] IDCODE = 32'h1A5B_1001;
+  localparam logic [WDOG_W-1:0] START_WDOG_RST = 32'h0012_3457;
+  localparam logic [WDOG_W-1:0] RUN_WDOG_RST = 32'h0089_ABCD;
+  localparam int unsigned WATCHDOG = 200_000;
+  localparam int unsigned MAX_WAIT = 8;
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+  logic                        clk;
+  logic                        rst_n;
+  logic                        psel;
+  logic                        penable;
+  logic                        pwrite;
+  logic       [APB_ADDR_W-1:0] paddr;
+  logic       [APB_DATA_W-1:0] pwdata;
+  logic       [           3:0] pstrb;
+  logic       [           2:0] pprot;
+  logic       [APB_DATA_W-1:0] prdata;
+  logic                        pready;
+  logic                        pslverr;
+  logic                        tdo;
+  logic                        tdo_en;
+  cfg_t                        cfg;
+  logic                        desc_we;
+  cfg_t                        desc_cfg;
+  logic       [    WDOG_W-1:0] start_wdog;
+  logic       [    WDOG_W-1:0] run_wdog;
+  logic       [    RING_W-1:0] reg_seed;
+  logic       [    MISR_W-1:0] reg_golden;
+  logic                        reg_golden_en;
+  logic                        reg_start;
+  logic                        reg_cfg_src;
+  logic                        reg_abort;
+  logic                        tap_start;
+  logic                        tap_abort;
+  logic                        irq;
+  logic                        busy;
+  logic                        done;
+  logic                        pass;
+  reason_e                     reason;
+  logic       [           2:0] state;
+  start_src_e                  source;
+  logic                        run_start;
+  logic       [     PAT_W-1:0] pat_done;
+  logic       [    MISR_W-1:0] sig;
+  logic                        first_fail_vld;
+  logic       [   CNT16_W-1:0] first_fail_idx;
+  logic       [   CNT16_W-1:0] ckpt_count;
+  logic       [CKPT_IDX_W-1:0] buf_raddr;
+  logic       [    MISR_W-1:0] buf_rdata;
+  logic       [   CNT16_W-1:0] sec_count;
+  logic                        sec_addr_vld;
+  logic       [OTP_ADDR_W-1:0] sec_addr;
+  logic                        ded_addr_vld;
+  logic       [OTP_ADDR_W-1:0] ded_addr;
+  logic                        sec_event;
+  logic                        ded_event;
+
+  nsn_acc #(
+      .IDCODE        (IDCODE),
+      .START_WDOG_RST(START_WDOG_RST),
+      .RUN_WDOG_RST  (RUN_WDOG_RST)
+  ) u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_psel          (psel),
+      .i_penable       (penable),
+      .i_pwrite        (pwrite),
+      .i_paddr         (paddr),
+      .i_pwdata        (pwdata),
+      .i_pstrb         (pstrb),
+      .i_pprot         (pprot),
+      .o_prdata        (prdata),
+      .o_pready        (pready),
+      .o_pslverr       (pslverr),
+      .i_tck           (1'b0),
+      .i_trst_n        (1'b0),
+      .i_tms           (1'b1),
+      .i_tdi           (1'b0),
+      .o_tdo           (tdo),
+      .o_tdo_en        (tdo_en),
+      .o_cfg           (cfg),
+      .i_desc_we       (desc_we),
+      .i_desc_cfg      (desc_cfg),
+      .o_start_wdog    (start_wdog),
+      .o_run_wdog      (run_wdog),
+      .o_reg_seed      (reg_seed),
+      .o_reg_golden    (reg_golden),
+      .o_reg_golden_en (reg_golden_en),
+      .o_reg_start     (reg_start),
+      .o_reg_cfg_src   (reg_cfg_src),
+      .o_reg_abort     (reg_abort),
+      .o_tap_start     (tap_start),
+      .o_tap_abort     (tap_abort),
+      .o_irq           (irq),
+      .i_busy          (busy),
+      .i_done          (done),
+      .i_pass          (pass),
+      .i_reason        (reason),
+      .i_state         (state),
+      .i_source        (source),
+      .i_in_system     (1'b0),
+      .i_run_start     (run_start),
+      .i_pat_done      (pat_done),
+      .i_sig           (sig),
+      .i_first_fail_vld(first_fail_vld),
+      .i_first_fail_idx(first_fail_idx),
+      .i_ckpt_count    (ckpt_count),
+      .o_buf_raddr     (buf_raddr),
+      .i_buf_rdata     (buf_rdata),
+      .i_sec_count     (sec_count),
+      .i_sec_addr_vld  (sec_addr_vld),
+      .i_sec_addr      (sec_addr),
+      .i_ded_addr_vld  (ded_addr_vld),
+      .i_ded_addr      (ded_addr),
+      .i_sec_event     (sec_event),
+      .i_ded_event     (ded_event)
+  );
+
+  // ==========================================================================
+  // Clock, watchdog and checkpoint buffer model
+  // ==========================================================================
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  int unsigned cycles;
+  int unsigned errors;
+
+  initial cycles = 0;
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles >= WATCHDOG) begin
+      $fatal(1, "tb_nsn_acc: watchdog expired after %0d cycles", cycles);
+    end
+  end
+
+  logic [MISR_W-1:0] buf_mem[CKPT_ENTRIES];
+
+  always @(posedge clk) begin
+    buf_rdata <= buf_mem[buf_raddr];
+  end
+
+  // Pulse monitors
+  int unsigned start_pulses;
+  int unsigned abort_pulses;
+
+  initial begin
+    start_pulses = 0;
+    abort_pulses = 0;
+  end
+
+  always @(posedge clk) begin
+    if (reg_start) begin
+      start_pulses <= start_pulses + 1;
+    end
+    if (reg_abort) begin
+      abort_pulses <= abort_pulses + 1;
+    end
+  end
+
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+  task automatic check(input bit ok, input string what);
+    if (!ok) begin
+      errors++;
+      $error("tb_nsn_acc: %s", what);
+    end
+  endtask
+
+  task automatic check_eq(input logic [31:0] got, input logic [31:0] want, input string what);
+    if (got !== want) begin
+      errors++;
+      $error("tb_nsn_acc: %s: got %08h, want %08h", what, got, want);
+    end
+  endtask
+
+  // ==========================================================================
+  // APB BFM, driven and sampled at the falling edge
+  // ==========================================================================
+  task automatic apb_write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                           output logic err);
+    int unsigned waits;
+    waits = 0;
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = addr;
+    pwdata  = data;
+    pstrb   = strb;
+    pprot   = 3'($urandom);
+    check(!pready, "PREADY in the setup phase");
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    while (!pready) begin
+      waits++;
+      if (waits > MAX_WAIT) begin
+        $fatal(1, "tb_nsn_acc: write to %03h never ready", addr);
+      end
+      @(negedge clk);
+      #1;
+    end
+    err = pslverr;
+    check(waits == 0, $sformatf("write to %03h took %0d wait states", addr, waits));
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = 12'($urandom);
+    pwdata  = $urandom;
+  endtask
+
+  task automatic apb_read(input logic [11:0] addr, output logic [31:0] data, output logic err);
+    int unsigned waits;
+    waits = 0;
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = addr;
+    pstrb   = 4'h0;
+    check(!pready, "PREADY in the setup phase");
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    while (!pready) begin
+      waits++;
+      if (waits > MAX_WAIT) begin
+        $fatal(1, "tb_nsn_acc: read of %03h never ready", addr);
+      end
+      @(negedge clk);
+      #1;
+    end
+    data = prdata;
+    err  = pslverr;
+    check(waits == 1, $sformatf("read of %03h took %0d wait states", addr, waits));
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    paddr   = 12'($urandom);
+  endtask
+
+  task automatic write_ok(input logic [11:0] addr, input logic [31:0] data,
+                          input logic [3:0] strb = 4'hF);
+    logic err;
+    apb_write(addr, data, strb, err);
+    check(!err, $sformatf("write to %03h answered PSLVERR", addr));
+  endtask
+
+  task automatic write_err(input logic [11:0] addr, input logic [31:0] data,
+                           input logic [3:0] strb = 4'hF);
+    logic err;
+    apb_write(addr, data, strb, err);
+    check(err, $sformatf("write to %03h did not answer PSLVERR", addr));
+  endtask
+
+  task automatic read_expect(input logic [11:0] addr, input logic [31:0] want);
+    logic [31:0] data;
+    logic        err;
+    apb_read(addr, data, err);
+    check(!err, $sformatf("read of %03h answered PSLVERR", addr));
+    check_eq(data, want, $sformatf("read of %03h", addr));
+  endtask
+
+  // ==========================================================================
+  // Register model
+  // ==========================================================================
+  logic [31:0] cfg_model        [16];
+  logic [31:0] start_wdog_model;
+  logic [31:0] run_wdog_model;
+  logic [63:0] seed_model;
+  logic [63:0] golden_model;
+  logic        golden_en_model;
+  logic [ 2:0] irq_enable_model;
+
+  function automatic logic [31:0] strobe_merge(
+      input logic [31:0] old_value, input logic [31:0] new_value, input logic [3:0] strb);
+    logic [31:0] merged;
+    for (int b = 0; b < 4; b++) begin
+      merged[8*b+:8] = strb[b] ? new_value[8*b+:8] : old_value[8*b+:8];
+    end
+    return merged;
+  endfunction
+
+  function automatic bit in_word(input int unsigned first, input int unsigned count,
+                                 input int unsigned n);
+    return (n >= first) && (n < first + count);
+  endfunction
+
+  // Bits of CFGn that hold a field
+  function automatic logic [31:0] cfg_word_mask(input int unsigned n);
+    logic [31:0] mask;
+    mask = '0;
+    if (in_word(NSN_CFG_PAT_COUNT_WORD, NSN_CFG_PAT_COUNT_WORDS, n)) mask |= NSN_CFG_PAT_COUNT_MASK;
+    if (in_word(NSN_CFG_SHIFT_LEN_WORD, NSN_CFG_SHIFT_LEN_WORDS, n)) mask |= NSN_CFG_SHIFT_LEN_MASK;
+    if (in_word(NSN_CFG_DIV_SEL_WORD, NSN_CFG_DIV_SEL_WORDS, n)) mask |= NSN_CFG_DIV_SEL_MASK;
+    if (in_word(NSN_CFG_BUDGET_WORD, NSN_CFG_BUDGET_WORDS, n)) mask |= NSN_CFG_BUDGET_MASK;
+    if (in_word(NSN_CFG_COMP_MODE_WORD, NSN_CFG_COMP_MODE_WORDS, n)) mask |= NSN_CFG_COMP_MODE_MASK;
+    if (in_word(NSN_CFG_CKPT_INTERVAL_WORD, NSN_CFG_CKPT_INTERVAL_WORDS, n))
+      mask |= NSN_CFG_CKPT_INTERVAL_MASK;
+    if (in_word(NSN_CFG_RESEED_COUNT_WORD, NSN_CFG_RESEED_COUNT_WORDS, n))
+      mask |= NSN_CFG_RESEED_COUNT_MASK;
+    if (in_word(NSN_CFG_MASK_COUNT_WORD, NSN_CFG_MASK_COUNT_WORDS, n))
+      mask |= NSN_CFG_MASK_COUNT_MASK;
+    if (in_word(NSN_CFG_EARLY_STOP_WORD, NSN_CFG_EARLY_STOP_WORDS, n))
+      mask |= NSN_CFG_EARLY_STOP_MASK;
+    if (in_word(NSN_CFG_TP_ENABLE_WORD, NSN_CFG_TP_ENABLE_WORDS, n)) mask |= NSN_CFG_TP_ENABLE_MASK;
+    if (in_word(NSN_CFG_COMP_MASK_EN_WORD, NSN_CFG_COMP_MASK_EN_WORDS, n))
+      mask |= NSN_CFG_COMP_MASK_EN_MASK;
+    if (in_word(NSN_CFG_PULSE_MODE_WORD, NSN_CFG_PULSE_MODE_WORDS, n))
+      mask |= NSN_CFG_PULSE_MODE_MASK;
+    if (in_word(NSN_CFG_GAP_WORD, NSN_CFG_GAP_WORDS, n)) mask |= NSN_CFG_GAP_MASK;
+    if (in_word(NSN_CFG_PRE_SETTLE_WORD, NSN_CFG_PRE_SETTLE_WORDS, n))
+      mask |= NSN_CFG_PRE_SETTLE_MASK;
+    if (in_word(NSN_CFG_POST_SETTLE_WORD, NSN_CFG_POST_SETTLE_WORDS, n))
+      mask |= NSN_CFG_POST_SETTLE_MASK;
+    if (in_word(NSN_CFG_SOFT_SHIFTS_WORD, NSN_CFG_SOFT_SHIFTS_WORDS, n))
+      mask |= NSN_CFG_SOFT_SHIFTS_MASK;
+    if (in_word(NSN_CFG_PART_RST_CYCLES_WORD, NSN_CFG_PART_RST_CYCLES_WORDS, n))
+      mask |= NSN_CFG_PART_RST_CYCLES_MASK;
+    if (in_word(NSN_CFG_XB_SEL_WORD, NSN_CFG_XB_SEL_WORDS, n)) mask |= NSN_CFG_XB_SEL_MASK;
+    if (in_word(NSN_CFG_COMP_INIT_ADV_WORD, NSN_CFG_COMP_INIT_ADV_WORDS, n))
+      mask |= NSN_CFG_COMP_INIT_ADV_MASK;
+    if (in_word(NSN_CFG_STATIC_MASK_WORD, NSN_CFG_STATIC_MASK_WORDS, n))
+      mask |= NSN_CFG_STATIC_MASK_MASK;
+    if (in_word(NSN_CFG_TP_BOUND_WORD, NSN_CFG_TP_BOUND_WORDS, n)) mask |= NSN_CFG_TP_BOUND_MASK;
+    if (in_word(NSN_CFG_TP_GROUPS_WORD, NSN_CFG_TP_GROUPS_WORDS, n)) mask |= NSN_CFG_TP_GROUPS_MASK;
+    return mask;
+  endfunction
+
+  // Compression mode reads the budget back as 50 percent
+  function automatic logic [31:0] cfg_store(input int unsigned n, input logic [31:0] value);
+    logic [31:0] stored;
+    stored = value & cfg_word_mask(n);
+    if (n == NSN_CFG_COMP_MODE_WORD && (stored & NSN_CFG_COMP_MODE_MASK) != 0) begin
+      stored &= ~NSN_CFG_BUDGET_MASK;
+    end
+    return stored;
+  endfunction
+
+  function automatic logic [31:0] field(input logic [31:0] word, input logic [31:0] mask,
+                                        input int unsigned shift);
+    return (word & mask) >> shift;
+  endfunction
+
+  // Record port against the model, field by field
+  task automatic check_cfg_port();
+    check_eq(32'(cfg.pat_count), field(
+             cfg_model[NSN_CFG_PAT_COUNT_WORD], NSN_CFG_PAT_COUNT_MASK, NSN_CFG_PAT_COUNT_SHIFT),
+             "o_cfg.pat_count");
+    check_eq(32'(cfg.shift_len), field(
+             cfg_model[NSN_CFG_SHIFT_LEN_WORD], NSN_CFG_SHIFT_LEN_MASK, NSN_CFG_SHIFT_LEN_SHIFT),
+             "o_cfg.shift_len");
+    check_eq(32'(cfg.div_sel), field(
+             cfg_model[NSN_CFG_DIV_SEL_WORD], NSN_CFG_DIV_SEL_MASK, NSN_CFG_DIV_SEL_SHIFT),
+             "o_cfg.div_sel");
+    check_eq(32'(cfg.budget), field(
+             cfg_model[NSN_CFG_BUDGET_WORD], NSN_CFG_BUDGET_MASK, NSN_CFG_BUDGET_SHIFT),
+             "o_cfg.budget");
+    check_eq(32'(cfg.comp_mode), field(
+             cfg_model[NSN_CFG_COMP_MODE_WORD], NSN_CFG_COMP_MODE_MASK, NSN_CFG_COMP_MODE_SHIFT),
+             "o_cfg.comp_mode");
+    check_eq(32'(cfg.ckpt_interval), field(
+             cfg_model[NSN_CFG_CKPT_INTERVAL_WORD],
+             NSN_CFG_CKPT_INTERVAL_MASK,
+             NSN_CFG_CKPT_INTERVAL_SHIFT
+             ), "o_cfg.ckpt_interval");
+    check_eq(
+        32'(cfg.reseed_count), field(
+        cfg_model[NSN_CFG_RESEED_COUNT_WORD], NSN_CFG_RESEED_COUNT_MASK, NSN_CFG_RESEED_COUNT_SHIFT
+        ), "o_cfg.reseed_count");
+    check_eq(32'(cfg.mask_count), field(
+             cfg_model[NSN_CFG_MASK_COUNT_WORD], NSN_CFG_MASK_COUNT_MASK, NSN_CFG_MASK_COUNT_SHIFT),
+             "o_cfg.mask_count");
+    check_eq(32'(cfg.early_stop), field(
+             cfg_model[NSN_CFG_EARLY_STOP_WORD], NSN_CFG_EARLY_STOP_MASK, NSN_CFG_EARLY_STOP_SHIFT),
+             "o_cfg.early_stop");
+    check_eq(32'(cfg.pulse_mode), field(
+             cfg_model[NSN_CFG_PULSE_MODE_WORD], NSN_CFG_PULSE_MODE_MASK, NSN_CFG_PULSE_MODE_SHIFT),
+             "o_cfg.pulse_mode");
+    check_eq(
+        32'(cfg.soft_shifts), field(
+        cfg_model[NSN_CFG_SOFT_SHIFTS_WORD], NSN_CFG_SOFT_SHIFTS_MASK, NSN_CFG_SOFT_SHIFTS_SHIFT),
+        "o_cfg.soft_shifts");
+    check_eq(32'(cfg.part_rst_cycles), field(
+             cfg_model[NSN_CFG_PART_RST_CYCLES_WORD],
+             NSN_CFG_PART_RST_CYCLES_MASK,
+             NSN_CFG_PART_RST_CYCLES_SHIFT
+             ), "o_cfg.part_rst_cycles");
+    check_eq(32'(cfg.comp_init_adv), field(
+             cfg_model[NSN_CFG_COMP_INIT_ADV_WORD],
+             NSN_CFG_COMP_INIT_ADV_MASK,
+             NSN_CFG_COMP_INIT_ADV_SHIFT
+             ), "o_cfg.comp_init_adv");
+    for (int unsigned w = 0; w < NSN_CFG_STATIC_MASK_WORDS; w++) begin
+      check_eq(cfg.static_mask[32*w+:32], cfg_model[NSN_CFG_STATIC_MASK_WORD+w], $sformatf(
+               "o_cfg.static_mask word %0d", w));
+    end
+    for (int unsigned q = 0; q < NSN_CFG_TP_BOUND_WORDS; q++) begin
+      check_eq(32'(cfg.tp_bound[q]), field(
+               cfg_model[NSN_CFG_TP_BOUND_WORD+q], NSN_CFG_TP_BOUND_MASK, NSN_CFG_TP_BOUND_SHIFT),
+               $sformatf("o_cfg.tp_bound %0d", q));
+    end
+    check_eq(32'(cfg.tp_groups), field(
+             cfg_model[NSN_CFG_TP_GROUPS_WORD], NSN_CFG_TP_GROUPS_MASK, NSN_CFG_TP_GROUPS_SHIFT),
+             "o_cfg.tp_groups");
+  endtask
+
+  task automatic check_all_rw();
+    for (int unsigned n = NSN_CFG_FIRST; n <= NSN_CFG_LAST; n++) begin
+      read_expect(NSN_CFG_BASE_OFFSET + 12'(4 * n), cfg_model[n]);
+    end
+    read_expect(NSN_START_WDOG_OFFSET, start_wdog_model);
+    read_expect(NSN_RUN_WDOG_OFFSET, run_wdog_model);
+    read_expect(NSN_SEED_LO_OFFSET, seed_model[31:0]);
+    read_expect(NSN_SEED_HI_OFFSET, seed_model[63:32]);
+    read_expect(NSN_GOLDEN_LO_OFFSET, golden_model[31:0]);
+    read_expect(NSN_GOLDEN_HI_OFFSET, golden_model[63:32]);
+    read_expect(NSN_GOLDEN_EN_OFFSET, 32'(golden_en_model) << NSN_GOLDEN_EN_ENABLE_SHIFT);
+    read_expect(NSN_IRQ_ENABLE_OFFSET, 32'(irq_enable_model));
+    check_eq(start_wdog, start_wdog_model, "o_start_wdog");
+    check_eq(run_wdog, run_wdog_model, "o_run_wdog");
+    check(reg_seed === seed_model, "o_reg_seed");
+    check(reg_golden === golden_model, "o_reg_golden");
+    check(reg_golden_en === golden_en_model, "o_reg_golden_en");
+    check_cfg_port();
+  endtask
+
+  // One configuration-class register chosen at random, written through the model
+  task automatic write_config(input int unsigned pick, input logic [31:0] data,
+                              input logic [3:0] strb);
+    int unsigned n;
+    if (pick < 15) begin
+      n = pick + 1;
+      write_ok(NSN_CFG_BASE_OFFSET + 12'(4 * n), data, strb);
+      cfg_model[n] = cfg_store(n, strobe_merge(cfg_model[n], data, strb));
+    end else begin
+      unique case (pick)
+        15: begin
+          write_ok(NSN_START_WDOG_OFFSET, data, strb);
+          start_wdog_model = strobe_merge(start_wdog_model, data, strb);
+        end
+        16: begin
+          write_ok(NSN_RUN_WDOG_OFFSET, data, strb);
+          run_wdog_model = strobe_merge(run_wdog_model, data, strb);
+        end
+        17: begin
+          write_ok(NSN_SEED_LO_OFFSET, data, strb);
+          seed_model[31:0] = strobe_merge(seed_model[31:0], data, strb);
+        end
+        18: begin
+          write_ok(NSN_SEED_HI_OFFSET, data, strb);
+          seed_model[63:32] = strobe_merge(seed_model[63:32], data, strb);
+        end
+        19: begin
+          write_ok(NSN_GOLDEN_LO_OFFSET, data, strb);
+          golden_model[31:0] = strobe_merge(golden_model[31:0], data, strb);
+        end
+        20: begin
+          write_ok(NSN_GOLDEN_HI_OFFSET, data, strb);
+          golden_model[63:32] = strobe_merge(golden_model[63:32], data, strb);
+        end
+        default: begin
+          write_ok(NSN_GOLDEN_EN_OFFSET, data, strb);
+          if (strb[0]) begin
+            golden_en_model = data[NSN_GOLDEN_EN_ENABLE_SHIFT];
+          end
+        end
+      endcase
+    end
+  endtask
+
+  function automatic logic [11:0] config_addr(input int unsigned pick);
+    unique case (pick)
+      15:      return NSN_START_WDOG_OFFSET;
+      16:      return NSN_RUN_WDOG_OFFSET;
+      17:      return NSN_SEED_LO_OFFSET;
+      18:      return NSN_SEED_HI_OFFSET;
+      19:      return NSN_GOLDEN_LO_OFFSET;
+      20:      return NSN_GOLDEN_HI_OFFSET;
+      21:      return NSN_GOLDEN_EN_OFFSET;
+      default: return NSN_CFG_BASE_OFFSET + 12'(4 * (pick + 1));
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // Test sequence
+  // ==========================================================================
+  localparam int unsigned NUM_CONFIG = 22;
+
+  logic [11:0] unmapped[] = '{
+      12'h014,
+      12'h018,
+      12'h01C,
+      12'h028,
+      12'h02C,
+      12'h03C,
+      12'h094,
+      12'h098,
+      12'h09C,
+      12'h0C0,
+      12'h0D0,
+      12'h0FC,
+      12'h200,
+      12'h204,
+      12'h400,
+      12'hFFC
+  };
+
+  initial begin
+    logic        [31:0] data;
+    logic        [31:0] want;
+    logic               err;
+    int unsigned        starts;
+    int unsigned        aborts;
+
+    errors         = 0;
+    rst_n          = 1'b0;
+    psel           = 1'b0;
+    penable        = 1'b0;
+    pwrite         = 1'b0;
+    paddr          = '0;
+    pwdata         = '0;
+    pstrb          = '0;
+    pprot          = '0;
+    desc_we        = 1'b0;
+    desc_cfg       = '0;
+    busy           = 1'b0;
+    done           = 1'b0;
+    pass           = 1'b0;
+    reason         = RSN_NONE;
+    state          = 3'd0;
+    source         = SRC_PWR_GOOD;
+    run_start      = 1'b0;
+    pat_done       = '0;
+    sig            = '0;
+    first_fail_vld = 1'b0;
+    first_fail_idx = '0;
+    ckpt_count     = '0;
+    sec_count      = '0;
+    sec_addr_vld   = 1'b0;
+    sec_addr       = '0;
+    ded_addr_vld   = 1'b0;
+    ded_addr       = '0;
+    sec_event      = 1'b0;
+    ded_event      = 1'b0;
+    for (int e = 0; e < CKPT_ENTRIES; e++) begin
+      buf_mem[e] = {$urandom, $urandom};
+    end
+
+    // PREADY stays low through reset, even in an access phase
+    repeat (2) @(negedge clk);
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = NSN_SEED_LO_OFFSET;
+    pwdata = 32'hFFFF_FFFF;
+    pstrb  = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    repeat (6) begin
+      @(negedge clk);
+      check(!pready && !pslverr, "PREADY or PSLVERR in reset");
+    end
+    psel    = 1'b0;
+    penable = 1'b0;
+    rst_n   = 1'b1;
+
+    // ------------------------------------------------------------------------
+    // Reset values
+    // ------------------------------------------------------------------------
+    for (int n = 0; n < 16; n++) begin
+      cfg_model[n] = '0;
+    end
+    cfg_model[6]     = NSN_CFG6_RESET;
+    start_wdog_model = START_WDOG_RST;
+    run_wdog_model   = RUN_WDOG_RST;
+    seed_model       = '0;
+    golden_model     = '0;
+    golden_en_model  = 1'b0;
+    irq_enable_model = '0;
+
+    read_expect(NSN_ID_OFFSET, IDCODE);
+    read_expect(NSN_MARKER_OFFSET, NSN_MARKER_VALUE);
+    read_expect(NSN_CTRL_OFFSET, '0);
+    read_expect(NSN_IRQ_STATUS_OFFSET, '0);
+    read_expect(NSN_STATUS_OFFSET, '0);
+    check_all_rw();
+    check(cfg.soft_shifts == 16'd64 && cfg.part_rst_cycles == 16'd16, "CFG6 reset record");
+    check(!irq && !reg_start && !reg_abort, "run control idle after reset");
+    check(!tdo && !tdo_en && !tap_start && !tap_abort, "TAP outputs quiet");
+
+    // ------------------------------------------------------------------------
+    // Read and write, full and partial strobes
+    // ------------------------------------------------------------------------
+    for (int pick = 0; pick < NUM_CONFIG; pick++) begin
+      write_config(pick, $urandom, 4'hF);
+    end
+    check_all_rw();
+    for (int k = 0; k < 150; k++) begin
+      write_config($urandom_range(NUM_CONFIG - 1), $urandom, 4'($urandom));
+    end
+    check_all_rw();
+
+    // Compression forces the budget, whatever is written with it
+    write_config(1, NSN_CFG_COMP_MODE_MASK | NSN_CFG_BUDGET_MASK | 32'h0000_0123, 4'hF);
+    check(cfg.budget == BUDGET_50 && cfg.comp_mode, "compression forces budget 50");
+    write_config(1, (32'd2 << NSN_CFG_BUDGET_SHIFT) | 32'h0000_0040, 4'hF);
+    check(cfg.budget == BUDGET_12 && !cfg.comp_mode, "budget written without compression");
+    check_all_rw();
+
+    // ------------------------------------------------------------------------
+    // Unmapped addresses: PSLVERR, read 0, nothing changes
+    // ------------------------------------------------------------------------
+    foreach (unmapped[i]) begin
+      apb_read(unmapped[i], data, err);
+      check(err, $sformatf("read of unmapped %03h without PSLVERR", unmapped[i]));
+      check_eq(data, '0, $sformatf("read of unmapped %03h", unmapped[i]));
+      write_err(unmapped[i], $urandom);
+    end
+    check_all_rw();
+
+    // Byte lanes 1:0 of the address are ignored
+    write_ok(NSN_SEED_LO_OFFSET | 12'h3, 32'hA5A5_0001);
+    seed_model[31:0] = 32'hA5A5_0001;
+    read_expect(NSN_SEED_LO_OFFSET | 12'h2, 32'hA5A5_0001);
+
+    // ------------------------------------------------------------------------
+    // Configuration writes while busy
+    // ------------------------------------------------------------------------
+    busy = 1'b1;
+    for (int pick = 0; pick < NUM_CONFIG; pick++) begin
+      write_err(config_addr(pick), $urandom);
+    end
+    check_all_rw();
+    irq_enable_model = 3'b011;
+    write_ok(NSN_IRQ_ENABLE_OFFSET, 32'(irq_enable_model));
+
+    // ------------------------------------------------------------------------
+    // Run control
+    // ------------------------------------------------------------------------
+    starts = start_pulses;
+    aborts = abort_pulses;
+    write_err(NSN_CTRL_OFFSET, NSN_CTRL_START_MASK);
+    write_ok(NSN_CTRL_OFFSET, NSN_CTRL_ABORT_MASK);
+    write_ok(NSN_CTRL_OFFSET, NSN_CTRL_START_MASK | NSN_CTRL_ABORT_MASK);
+    repeat (2) @(negedge clk);
+    check(start_pulses == starts, "start taken while busy");
+    check(abort_pulses == aborts + 2, "abort pulses while busy");
+
+    busy   = 1'b0;
+    starts = start_pulses;
+    aborts = abort_pulses;
+    write_ok(NSN_CTRL_OFFSET, NSN_CTRL_START_MASK | NSN_CTRL_CFG_SRC_MASK);
+    repeat (2) @(negedge clk);
+    check(start_pulses == starts + 1 && reg_cfg_src, "register-run start");
+    write_ok(NSN_CTRL_OFFSET, NSN_CTRL_START_MASK);
+    repeat (2) @(negedge clk);
+    check(start_pulses == starts + 2 && !reg_cfg_src, "OTP-run start");
+    write_ok(NSN_CTRL_OFFSET, NSN_CTRL_START_MASK | NSN_CTRL_ABORT_MASK);
+    repeat (2) @(negedge clk);
+    check(start_pulses == starts + 2 && abort_pulses == aborts + 1, "start with abort");
+    write_ok(NSN_CTRL_OFFSET, NSN_CTRL_START_MASK, 4'b1110);
+    repeat (2) @(negedge clk);
+    check(start_pulses == starts + 2, "start without its byte strobe");
+    read_expect(NSN_CTRL_OFFSET, '0);
+
+    // ------------------------------------------------------------------------
+    // Interrupts, W1C
+    // ------------------------------------------------------------------------
+    @(negedge clk);
+    done = 1'b1;
+    @(negedge clk);
+    read_expect(NSN_IRQ_STATUS_OFFSET, NSN_IRQ_STATUS_DONE_MASK);
+    check(irq, "o_irq with DONE enabled");
+    @(negedge clk);
+    sec_event = 1'b1;
+    @(negedge clk);
+    sec_event = 1'b0;
+    read_expect(NSN_IRQ_STATUS_OFFSET, NSN_IRQ_STATUS_DONE_MASK | NSN_IRQ_STATUS_SEC_MASK);
+    write_ok(NSN_IRQ_STATUS_OFFSET, '0);
+    read_expect(NSN_IRQ_STATUS_OFFSET, NSN_IRQ_STATUS_DONE_MASK | NSN_IRQ_STATUS_SEC_MASK);
+    write_ok(NSN_IRQ_STATUS_OFFSET, NSN_IRQ_STATUS_DONE_MASK);
+    read_expect(NSN_IRQ_STATUS_OFFSET, NSN_IRQ_STATUS_SEC_MASK);
+    check(irq, "o_irq with SEC enabled");
+    irq_enable_model = 3'b001;
+    write_ok(NSN_IRQ_ENABLE_OFFSET, 32'(irq_enable_model));
+    #1;
+    check(!irq, "o_irq with SEC masked");
+    write_ok(NSN_IRQ_STATUS_OFFSET, NSN_IRQ_STATUS_SEC_MASK | NSN_IRQ_STATUS_LOCKOUT_MASK, 4'h1);
+    read_expect(NSN_IRQ_STATUS_OFFSET, '0);
+    // A level i_done does not set DONE again, a new rising edge does
+    repeat (3) @(negedge clk);
+    read_expect(NSN_IRQ_STATUS_OFFSET, '0);
+    done = 1'b0;
+    @(negedge clk);
+    done = 1'b1;
+    @(negedge clk);
+    read_expect(NSN_IRQ_STATUS_OFFSET, NSN_IRQ_STATUS_DONE_MASK);
+    // An event in the cycle of its clear is kept
+    fork
+      write_ok(NSN_IRQ_STATUS_OFFSET, NSN_IRQ_STATUS_SEC_MASK | NSN_IRQ_STATUS_DONE_MASK);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        sec_event = 1'b1;
+        @(negedge clk);
+        sec_event = 1'b0;
+      end
+    join
+    read_expect(NSN_IRQ_STATUS_OFFSET, NSN_IRQ_STATUS_SEC_MASK);
+    write_ok(NSN_IRQ_STATUS_OFFSET, NSN_IRQ_STATUS_SEC_MASK);
+    read_expect(NSN_IRQ_STATUS_OFFSET, '0);
+
+    // ------------------------------------------------------------------------
+    // Status and readout
+    // ------------------------------------------------------------------------
+    for (int k = 0; k < 20; k++) begin
+      @(negedge clk);
+      busy = 1'($urandom);
+      done = 1'($urandom);
+      pass = 1'($urandom);
+      reason = reason_e'($urandom_range(10));
+      state = 3'($urandom);
+      source = start_src_e'($urandom);
+      want   = (32'(busy) << NSN_STATUS_BUSY_SHIFT) | (32'(done) << NSN_STATUS_DONE_SHIFT)
+             | (32'(pass) << NSN_STATUS_PASS_SHIFT) | (32'(reason) << NSN_STATUS_REASON_SHIFT)
+             | (32'(state) << NSN_STATUS_STATE_SHIFT)
+             | (32'(source) << NSN_STATUS_SOURCE_SHIFT)
+             | NSN_STATUS_SEC_SEEN_MASK;
+      read_expect(NSN_STATUS_OFFSET, want);
+
+      pat_done       = PAT_W'($urandom);
+      sig            = {$urandom, $urandom};
+      first_fail_vld = 1'($urandom);
+      first_fail_idx = CNT16_W'($urandom);
+      ckpt_count     = CNT16_W'($urandom);
+      sec_count      = CNT16_W'($urandom);
+      sec_addr_vld   = 1'($urandom);
+      sec_addr       = OTP_ADDR_W'($urandom);
+      ded_addr_vld   = 1'($urandom);
+      ded_addr       = OTP_ADDR_W'($urandom);
+      read_expect(NSN_MISR_LO_OFFSET, sig[31:0]);
+      read_expect(NSN_MISR_HI_OFFSET, sig[63:32]);
+      read_expect(NSN_FIRST_FAIL_OFFSET,
+                  (32'(first_fail_vld) << NSN_FIRST_FAIL_VALID_SHIFT)
+                  | (32'(first_fail_idx) << NSN_FIRST_FAIL_INDEX_SHIFT));
+      read_expect(NSN_CKPT_COUNT_OFFSET, 32'(ckpt_count) << NSN_CKPT_COUNT_COUNT_SHIFT);
+      read_expect(NSN_ECC_SEC_COUNT_OFFSET, 32'(sec_count) << NSN_ECC_SEC_COUNT_COUNT_SHIFT);
+      read_expect(NSN_ECC_SEC_ADDR_OFFSET,
+                  (32'(sec_addr_vld) << NSN_ECC_SEC_ADDR_VALID_SHIFT)
+                  | (32'(sec_addr) << NSN_ECC_SEC_ADDR_ADDR_SHIFT));
+      read_expect(NSN_ECC_DED_ADDR_OFFSET,
+                  (32'(ded_addr_vld) << NSN_ECC_DED_ADDR_VALID_SHIFT)
+                  | (32'(ded_addr) << NSN_ECC_DED_ADDR_ADDR_SHIFT));
+      read_expect(NSN_PAT_DONE_OFFSET, 32'(pat_done) << NSN_PAT_DONE_COUNT_SHIFT);
+    end
+    busy = 1'b0;
+
+    // DED_SEEN sets on an event, both clear at the next run start
+    @(negedge clk);
+    ded_event = 1'b1;
+    @(negedge clk);
+    ded_event = 1'b0;
+    read_expect(
+        NSN_STATUS_OFFSET,
+        32'(want & ~NSN_STATUS_BUSY_MASK) | NSN_STATUS_SEC_SEEN_MASK | NSN_STATUS_DED_SEEN_MASK);
+    @(negedge clk);
+    run_start = 1'b1;
+    @(negedge clk);
+    run_start = 1'b0;
+    read_expect(
+        NSN_STATUS_OFFSET,
+        32'(want & ~(NSN_STATUS_BUSY_MASK | NSN_STATUS_SEC_SEEN_MASK | NSN_STATUS_DED_SEEN_MASK)));
+
+    // Checkpoint buffer, both halves of every entry
+    for (int e = 0; e < int'(NSN_CKPT_BUF_ENTRIES); e++) begin
+      read_expect(NSN_CKPT_BUF_OFFSET + 12'(e) * NSN_CKPT_BUF_STRIDE, buf_mem[e][31:0]);
+      read_expect(NSN_CKPT_BUF_OFFSET + 12'(e) * NSN_CKPT_BUF_STRIDE + NSN_CKPT_BUF_HI_DELTA,
+                  buf_mem[e][63:32]);
+    end
+
+    // ------------------------------------------------------------------------
+    // Descriptor load replaces the whole record
+    // ------------------------------------------------------------------------
+    busy = 1'b1;
+    @(negedge clk);
+    desc_cfg.pat_count       = PAT_W'($urandom);
+    desc_cfg.shift_len       = LEN_W'($urandom);
+    desc_cfg.div_sel         = div_e'($urandom);
+    desc_cfg.budget          = BUDGET_25;
+    desc_cfg.comp_mode       = 1'b0;
+    desc_cfg.ckpt_interval   = CNT16_W'($urandom);
+    desc_cfg.reseed_count    = CNT16_W'($urandom);
+    desc_cfg.mask_count      = CNT16_W'($urandom);
+    desc_cfg.early_stop      = 1'($urandom);
+    desc_cfg.tp_enable       = 1'($urandom);
+    desc_cfg.comp_mask_en    = 1'($urandom);
+    desc_cfg.pulse_mode      = 8'($urandom);
+    desc_cfg.gap             = 4'($urandom);
+    desc_cfg.pre_settle      = 4'($urandom);
+    desc_cfg.post_settle     = 4'($urandom);
+    desc_cfg.soft_shifts     = CNT16_W'($urandom);
+    desc_cfg.part_rst_cycles = CNT16_W'($urandom);
+    desc_cfg.xb_sel          = 8'($urandom);
+    desc_cfg.comp_init_adv   = 4'($urandom);
+    desc_cfg.static_mask     = {$urandom, $urandom, $urandom, $urandom};
+    desc_cfg.tp_bound        = {PAT_W'($urandom), PAT_W'($urandom), PAT_W'($urandom)};
+    desc_cfg.tp_groups       = $urandom;
+    desc_we                  = 1'b1;
+    @(negedge clk);
+    desc_we = 1'b0;
+    busy = 1'b0;
+    cfg_model[NSN_CFG_PAT_COUNT_WORD] = 32'(desc_cfg.pat_count) << NSN_CFG_PAT_COUNT_SHIFT;
+    cfg_model[NSN_CFG_SHIFT_LEN_WORD] = (32'(desc_cfg.shift_len) << NSN_CFG_SHIFT_LEN_SHIFT)
+        | (32'(desc_cfg.div_sel) << NSN_CFG_DIV_SEL_SHIFT)
+        | (32'(desc_cfg.budget) << NSN_CFG_BUDGET_SHIFT);
+    cfg_model[NSN_CFG_CKPT_INTERVAL_WORD] =
+        (32'(desc_cfg.ckpt_interval) << NSN_CFG_CKPT_INTERVAL_SHIFT)
+        | (32'(desc_cfg.reseed_count) << NSN_CFG_RESEED_COUNT_SHIFT);
+    cfg_model[NSN_CFG_MASK_COUNT_WORD] = (32'(desc_cfg.mask_count) << NSN_CFG_MASK_COUNT_SHIFT)
+        | (32'(desc_cfg.early_stop) << NSN_CFG_EARLY_STOP_SHIFT)
+        | (32'(desc_cfg.tp_enable) << NSN_CFG_TP_ENABLE_SHIFT)
+        | (32'(desc_cfg.comp_mask_en) << NSN_CFG_COMP_MASK_EN_SHIFT);
+    cfg_model[NSN_CFG_PULSE_MODE_WORD] = (32'(desc_cfg.pulse_mode) << NSN_CFG_PULSE_MODE_SHIFT)
+        | (32'(desc_cfg.gap) << NSN_CFG_GAP_SHIFT)
+        | (32'(desc_cfg.pre_settle) << NSN_CFG_PRE_SETTLE_SHIFT)
+        | (32'(desc_cfg.post_settle) << NSN_CFG_POST_SETTLE_SHIFT);
+    cfg_model[NSN_CFG_SOFT_SHIFTS_WORD] =
+        (32'(desc_cfg.soft_shifts) << NSN_CFG_SOFT_SHIFTS_SHIFT)
+        | (32'(desc_cfg.part_rst_cycles) << NSN_CFG_PART_RST_CYCLES_SHIFT);
+    cfg_model[NSN_CFG_XB_SEL_WORD] = (32'(desc_cfg.xb_sel) << NSN_CFG_XB_SEL_SHIFT)
+        | (32'(desc_cfg.comp_init_adv) << NSN_CFG_COMP_INIT_ADV_SHIFT);
+    for (int unsigned w = 0; w < NSN_CFG_STATIC_MASK_WORDS; w++) begin
+      cfg_model[NSN_CFG_STATIC_MASK_WORD+w] = desc_cfg.static_mask[32*w+:32];
+    end
+    for (int unsigned q = 0; q < NSN_CFG_TP_BOUND_WORDS; q++) begin
+      cfg_model[NSN_CFG_TP_BOUND_WORD+q] = 32'(desc_cfg.tp_bound[q]) << NSN_CFG_TP_BOUND_SHIFT;
+    end
+    cfg_model[NSN_CFG_TP_GROUPS_WORD] = 32'(desc_cfg.tp_groups) << NSN_CFG_TP_GROUPS_SHIFT;
+    check_all_rw();
+
+    // ------------------------------------------------------------------------
+    // Reset again restores every reset value
+    // ------------------------------------------------------------------------
+    @(negedge clk);
+    done  = 1'b0;
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    for (int n = 0; n < 16; n++) begin
+      cfg_model[n] = '0;
+    end
+    cfg_model[6]     = NSN_CFG6_RESET;
+    start_wdog_model = START_WDOG_RST;
+    run_wdog_model   = RUN_WDOG_RST;
+    seed_model       = '0;
+    golden_model     = '0;
+    golden_en_model  = 1'b0;
+    irq_enable_model = '0;
+    check_all_rw();
+    read_expect(NSN_IRQ_STATUS_OFFSET, '0);
+
+    repeat (4) @(negedge clk);
+    if (errors != 0) begin
+      $fatal(1, "FAIL tb_nsn_acc: %0d errors", errors);
+    end
+    $display("tb_nsn_acc: %0d cycles", cycles);
+    $display("PASS tb_nsn_acc");
+    $finish;
+  end
+
+endmodule

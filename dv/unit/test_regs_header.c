@@ -1,0 +1,749 @@
+/* ==========================================================================
+ * test_regs_header.c : register header checked against the specification
+ * ========================================================================== */
+
+/*
+ * Usage: test_regs_header SPEC.rst [--emit-sv FILE]
+ *
+ * The register map table (12.2), the configuration record table (10) and
+ * the state and reason tables (8.2, 8.3) are parsed from the specification
+ * and compared both ways with the macros of nsn_regs.h. With --emit-sv the
+ * header values are also written as SystemVerilog localparams, so the
+ * register testbench addresses the RTL through this header.
+ */
+
+#define _POSIX_C_SOURCE 200809L
+
+#include <ctype.h>
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "nsn_regs.h"
+
+#define MAX_LINES    4096
+#define MAX_LINE     512
+#define MAX_COLS     8
+#define MAX_ROWS     128
+#define MAX_TEXT     1024
+#define MAX_TOKENS   96
+#define MAX_FOUND    16
+
+/* ==========================================================================
+ * Header tables
+ * ========================================================================== */
+struct reg_ref {
+  const char *name;
+  unsigned    offset;
+  int         seen;
+};
+
+struct field_ref {
+  const char *reg;
+  const char *field;
+  unsigned    mask;
+  unsigned    shift;
+  int         seen;
+};
+
+struct cfg_ref {
+  const char *field;
+  unsigned    word;
+  unsigned    words;
+  unsigned    mask;
+  unsigned    shift;
+  int         seen;
+};
+
+struct code_ref {
+  const char *name;
+  unsigned    code;
+  int         seen;
+};
+
+#define REG(r)      { #r, NSN_##r##_OFFSET, 0 }
+#define FLD(r, f)   { #r, #f, NSN_##r##_##f##_MASK, NSN_##r##_##f##_SHIFT, 0 }
+#define CFG(f)      { #f, NSN_CFG_##f##_WORD, NSN_CFG_##f##_WORDS, \
+                      NSN_CFG_##f##_MASK, NSN_CFG_##f##_SHIFT, 0 }
+#define STATE(s)    { #s, NSN_STATE_##s, 0 }
+#define REASON(s)   { #s, NSN_REASON_##s, 0 }
+
+static struct reg_ref regs[] = {
+  REG(ID),         REG(CTRL),       REG(STATUS),        REG(IRQ_STATUS),
+  REG(IRQ_ENABLE), REG(START_WDOG), REG(RUN_WDOG),      REG(MARKER),
+  REG(SEED_LO),    REG(SEED_HI),    REG(GOLDEN_LO),     REG(GOLDEN_HI),
+  REG(GOLDEN_EN),  REG(MISR_LO),    REG(MISR_HI),       REG(FIRST_FAIL),
+  REG(CKPT_COUNT), REG(ECC_SEC_COUNT), REG(ECC_SEC_ADDR), REG(ECC_DED_ADDR),
+  REG(PAT_DONE),   REG(CKPT_BUF),
+};
+
+static struct field_ref fields[] = {
+  FLD(CTRL, START),          FLD(CTRL, ABORT),          FLD(CTRL, CFG_SRC),
+  FLD(CTRL, COMP_ENTER),     FLD(CTRL, COMP_EXIT),
+  FLD(STATUS, BUSY),         FLD(STATUS, DONE),         FLD(STATUS, PASS),
+  FLD(STATUS, REASON),       FLD(STATUS, STATE),        FLD(STATUS, LOCKOUT),
+  FLD(STATUS, SEC_SEEN),     FLD(STATUS, DED_SEEN),     FLD(STATUS, COMP_ACTIVE),
+  FLD(STATUS, SOURCE),
+  FLD(IRQ_STATUS, DONE),     FLD(IRQ_STATUS, SEC),      FLD(IRQ_STATUS, LOCKOUT),
+  FLD(IRQ_ENABLE, DONE),     FLD(IRQ_ENABLE, SEC),      FLD(IRQ_ENABLE, LOCKOUT),
+  FLD(SEED_LO, VALUE),       FLD(SEED_HI, VALUE),
+  FLD(GOLDEN_LO, VALUE),     FLD(GOLDEN_HI, VALUE),     FLD(GOLDEN_EN, ENABLE),
+  FLD(MISR_LO, VALUE),       FLD(MISR_HI, VALUE),
+  FLD(FIRST_FAIL, INDEX),    FLD(FIRST_FAIL, VALID),    FLD(CKPT_COUNT, COUNT),
+  FLD(ECC_SEC_COUNT, COUNT), FLD(ECC_SEC_ADDR, ADDR),   FLD(ECC_SEC_ADDR, VALID),
+  FLD(ECC_DED_ADDR, ADDR),   FLD(ECC_DED_ADDR, VALID),  FLD(PAT_DONE, COUNT),
+};
+
+static struct cfg_ref cfgs[] = {
+  CFG(PAT_COUNT),     CFG(SHIFT_LEN),    CFG(DIV_SEL),      CFG(BUDGET),
+  CFG(COMP_MODE),     CFG(CKPT_INTERVAL), CFG(RESEED_COUNT), CFG(MASK_COUNT),
+  CFG(EARLY_STOP),    CFG(TP_ENABLE),    CFG(COMP_MASK_EN), CFG(PULSE_MODE),
+  CFG(GAP),           CFG(PRE_SETTLE),   CFG(POST_SETTLE),  CFG(SOFT_SHIFTS),
+  CFG(PART_RST_CYCLES), CFG(XB_SEL),     CFG(COMP_INIT_ADV), CFG(STATIC_MASK),
+  CFG(TP_BOUND),      CFG(TP_GROUPS),
+};
+
+static struct code_ref states[] = {
+  STATE(IDLE), STATE(FENCE), STATE(TOKEN),   STATE(TEST),
+  STATE(RELEASE), STATE(PRST), STATE(DONE), STATE(RECOVER),
+};
+
+static struct code_ref reasons[] = {
+  REASON(NONE),       REASON(CKPT_FAIL),  REASON(FINAL_FAIL), REASON(DESC_DED),
+  REASON(STREAM_DED), REASON(ABORT),      REASON(START_WDOG), REASON(RUN_WDOG),
+  REASON(NO_GOLDEN),  REASON(DESC_INVALID), REASON(RESET),
+};
+
+#define COUNT_OF(a) (sizeof(a) / sizeof((a)[0]))
+
+/* ==========================================================================
+ * Reporting
+ * ========================================================================== */
+static int failures;
+
+static void fail(const char *fmt, ...)
+{
+  va_list args;
+  va_start(args, fmt);
+  fprintf(stderr, "FAIL: ");
+  vfprintf(stderr, fmt, args);
+  fprintf(stderr, "\n");
+  va_end(args);
+  failures++;
+}
+
+/* ==========================================================================
+ * Specification text
+ * ========================================================================== */
+static char *lines[MAX_LINES];
+static int   line_count;
+
+static void read_spec(const char *path)
+{
+  FILE *file = fopen(path, "r");
+  char  buffer[MAX_LINE];
+
+  if (file == NULL) {
+    fprintf(stderr, "FAIL: cannot open %s\n", path);
+    exit(2);
+  }
+  while (fgets(buffer, sizeof buffer, file) != NULL) {
+    size_t length = strlen(buffer);
+    while (length > 0 && (buffer[length - 1] == '\n' || buffer[length - 1] == '\r')) {
+      buffer[--length] = '\0';
+    }
+    if (line_count == MAX_LINES) {
+      fprintf(stderr, "FAIL: %s is longer than %d lines\n", path, MAX_LINES);
+      exit(2);
+    }
+    lines[line_count++] = strdup(buffer);
+  }
+  fclose(file);
+}
+
+static void trim(char *text)
+{
+  size_t start = 0;
+  size_t length = strlen(text);
+
+  while (length > 0 && isspace((unsigned char)text[length - 1])) {
+    text[--length] = '\0';
+  }
+  while (isspace((unsigned char)text[start])) {
+    start++;
+  }
+  memmove(text, text + start, length - start + 1);
+}
+
+static int is_rule(const char *line)
+{
+  return line[0] == '=' && strspn(line, "= ") == strlen(line);
+}
+
+/* Line after the underline of a section heading */
+static int find_section(const char *title)
+{
+  for (int i = 0; i + 1 < line_count; i++) {
+    const char *under = lines[i + 1];
+    if (strcmp(lines[i], title) == 0 && under[0] != '\0'
+        && (strspn(under, "-") == strlen(under) || strspn(under, "=") == strlen(under))) {
+      return i + 2;
+    }
+  }
+  fail("section '%s' not found", title);
+  return -1;
+}
+
+/* ==========================================================================
+ * Simple tables
+ * ========================================================================== */
+struct table {
+  int  cols;
+  int  rows;
+  char cell[MAX_ROWS][MAX_COLS][MAX_TEXT];
+};
+
+static void append(char *cell, const char *text)
+{
+  if (text[0] == '\0') {
+    return;
+  }
+  if (cell[0] != '\0') {
+    strncat(cell, " ", MAX_TEXT - strlen(cell) - 1);
+  }
+  strncat(cell, text, MAX_TEXT - strlen(cell) - 1);
+}
+
+/* First simple table after line 'from'; returns 0 when none is found */
+static int parse_table(int from, struct table *table)
+{
+  int rule = -1;
+  int start[MAX_COLS];
+  int cols = 0;
+
+  memset(table, 0, sizeof *table);
+  if (from < 0) {
+    return 0;
+  }
+  for (int i = from; i < line_count; i++) {
+    if (is_rule(lines[i])) {
+      rule = i;
+      break;
+    }
+  }
+  if (rule < 0 || rule + 2 >= line_count || !is_rule(lines[rule + 2])) {
+    fail("no table after line %d", from + 1);
+    return 0;
+  }
+
+  for (int c = 0; lines[rule][c] != '\0'; c++) {
+    if (lines[rule][c] == '=' && (c == 0 || lines[rule][c - 1] == ' ')) {
+      if (cols == MAX_COLS) {
+        fail("table at line %d has too many columns", rule + 1);
+        return 0;
+      }
+      start[cols++] = c;
+    }
+  }
+  table->cols = cols;
+
+  for (int i = rule + 3; i < line_count && !is_rule(lines[i]); i++) {
+    const char *line = lines[i];
+    int         length = (int)strlen(line);
+    char        piece[MAX_TEXT];
+
+    if (length == 0) {
+      continue;
+    }
+    if (!isspace((unsigned char)line[0])) {
+      if (table->rows == MAX_ROWS) {
+        fail("table at line %d has too many rows", rule + 1);
+        return 0;
+      }
+      table->rows++;
+    } else if (table->rows == 0) {
+      fail("continuation before the first row at line %d", i + 1);
+      return 0;
+    }
+    for (int c = 0; c < cols; c++) {
+      int begin = start[c];
+      int end = (c + 1 < cols) ? start[c + 1] : length;
+      if (begin >= length) {
+        break;
+      }
+      if (end > length) {
+        end = length;
+      }
+      snprintf(piece, sizeof piece, "%.*s", end - begin, line + begin);
+      trim(piece);
+      append(table->cell[table->rows - 1][c], piece);
+    }
+  }
+  return table->rows > 0;
+}
+
+/* ==========================================================================
+ * Field text
+ * ========================================================================== */
+struct doc_field {
+  unsigned high;
+  unsigned low;
+  char     name[64];
+};
+
+static int is_upper_name(const char *token)
+{
+  if (!isupper((unsigned char)token[0])) {
+    return 0;
+  }
+  for (const char *p = token; *p != '\0'; p++) {
+    if (!isupper((unsigned char)*p) && !isdigit((unsigned char)*p) && *p != '_') {
+      return 0;
+    }
+  }
+  return 1;
+}
+
+static int parse_range(const char *token, unsigned *high, unsigned *low)
+{
+  char tail;
+  if (sscanf(token, "%u:%u%c", high, low, &tail) == 2) {
+    return 1;
+  }
+  if (strspn(token, "0123456789") == strlen(token) && token[0] != '\0') {
+    *high = *low = (unsigned)strtoul(token, NULL, 10);
+    return 1;
+  }
+  return 0;
+}
+
+/*
+ * A bit range is a field when it opens the text, follows the word "bits"
+ * or is followed by an upper-case field name. Ranges of the upper word of
+ * a 64-bit value (bits 63:32) are register bits 31:0.
+ */
+static int parse_fields(const char *text, struct doc_field *found)
+{
+  char  copy[MAX_TEXT];
+  char *tokens[MAX_TOKENS];
+  int   count = 0;
+  int   fields_found = 0;
+
+  snprintf(copy, sizeof copy, "%s", text);
+  for (char *token = strtok(copy, " \t,;"); token != NULL && count < MAX_TOKENS;
+       token = strtok(NULL, " \t,;")) {
+    while (*token == '(') {
+      token++;
+    }
+    size_t length = strlen(token);
+    while (length > 0 && token[length - 1] == ')') {
+      token[--length] = '\0';
+    }
+    tokens[count++] = token;
+  }
+
+  for (int t = 0; t < count; t++) {
+    unsigned high;
+    unsigned low;
+    int      named = (t + 1 < count) && is_upper_name(tokens[t + 1]);
+    int      after_bits = (t > 0) && strcmp(tokens[t - 1], "bits") == 0;
+
+    if (!parse_range(tokens[t], &high, &low)) {
+      continue;
+    }
+    if (!(t == 0 || after_bits || named)) {
+      continue;
+    }
+    if (fields_found == MAX_FOUND) {
+      fail("too many fields in '%s'", text);
+      break;
+    }
+    if (low >= 32 && high >= 32) {
+      high -= 32;
+      low -= 32;
+    }
+    found[fields_found].high = high;
+    found[fields_found].low = low;
+    snprintf(found[fields_found].name, sizeof found[fields_found].name, "%s",
+             named ? tokens[t + 1] : "");
+    fields_found++;
+  }
+  return fields_found;
+}
+
+static unsigned range_mask(unsigned high, unsigned low)
+{
+  unsigned width = high - low + 1;
+  unsigned ones = (width >= 32) ? 0xFFFFFFFFu : ((1u << width) - 1u);
+  return ones << low;
+}
+
+/* ==========================================================================
+ * Register map
+ * ========================================================================== */
+static struct reg_ref *find_reg(const char *name)
+{
+  for (size_t i = 0; i < COUNT_OF(regs); i++) {
+    if (strcmp(regs[i].name, name) == 0) {
+      return &regs[i];
+    }
+  }
+  return NULL;
+}
+
+static void check_reg_fields(const char *reg, const char *text)
+{
+  struct doc_field found[MAX_FOUND];
+  int              count = parse_fields(text, found);
+
+  for (int d = 0; d < count; d++) {
+    int matched = 0;
+    for (size_t h = 0; h < COUNT_OF(fields); h++) {
+      if (strcmp(fields[h].reg, reg) != 0) {
+        continue;
+      }
+      if (fields[h].mask == range_mask(found[d].high, found[d].low)
+          && fields[h].shift == found[d].low
+          && (found[d].name[0] == '\0' || strcmp(found[d].name, fields[h].field) == 0)) {
+        fields[h].seen = 1;
+        matched = 1;
+      }
+    }
+    if (!matched) {
+      fail("%s field %u:%u %s has no matching macro", reg, found[d].high, found[d].low,
+           found[d].name);
+    }
+  }
+}
+
+static void check_register_map(void)
+{
+  struct table *table = calloc(1, sizeof *table);
+  int           section = find_section("12.2 Map");
+
+  if (!parse_table(section, table)) {
+    fail("register map table not parsed");
+    free(table);
+    return;
+  }
+  if (table->cols != 4) {
+    fail("register map table has %d columns, expected 4", table->cols);
+  }
+
+  for (int r = 0; r < table->rows; r++) {
+    const char     *offset_text = table->cell[r][0];
+    const char     *name = table->cell[r][1];
+    const char     *text = table->cell[r][3];
+    unsigned        offset = (unsigned)strtoul(offset_text, NULL, 16);
+    struct reg_ref *reg;
+
+    /* CFG1 .. CFG15: base plus stride from the field text */
+    if (strncmp(name, "CFG1 ", 5) == 0) {
+      unsigned base;
+      unsigned stride;
+      if (sscanf(text, "0x%x + %un", &base, &stride) != 2) {
+        fail("CFG row: cannot read '%s'", text);
+        continue;
+      }
+      if (NSN_CFG_OFFSET(NSN_CFG_FIRST) != offset) {
+        fail("CFG1 offset 0x%03x, header 0x%03x", offset, NSN_CFG_OFFSET(NSN_CFG_FIRST));
+      }
+      for (unsigned n = NSN_CFG_FIRST; n <= NSN_CFG_LAST; n++) {
+        if (NSN_CFG_OFFSET(n) != base + stride * n) {
+          fail("CFG%u offset 0x%03x, header 0x%03x", n, base + stride * n, NSN_CFG_OFFSET(n));
+        }
+      }
+      if (strstr(name, "CFG15") == NULL || NSN_CFG_LAST != 15u || NSN_CFG_FIRST != 1u) {
+        fail("CFG range in the map is '%s'", name);
+      }
+      continue;
+    }
+
+    reg = find_reg(name);
+    if (reg == NULL) {
+      fail("register %s of the map has no header macro", name);
+      continue;
+    }
+    reg->seen = 1;
+    if (reg->offset != offset) {
+      fail("%s offset 0x%03x, header 0x%03x", name, offset, reg->offset);
+    }
+
+    if (strcmp(name, "CKPT_BUF") == 0) {
+      unsigned lo_base;
+      unsigned lo_stride;
+      unsigned hi_base;
+      unsigned hi_stride;
+      unsigned first;
+      unsigned last;
+      const char *lo = strstr(text, "0x");
+      const char *hi = (lo != NULL) ? strstr(lo + 2, "0x") : NULL;
+      const char *range = strstr(text, "e = ");
+      if (lo == NULL || hi == NULL || range == NULL
+          || sscanf(lo, "0x%x + %ue", &lo_base, &lo_stride) != 2
+          || sscanf(hi, "0x%x + %ue", &hi_base, &hi_stride) != 2
+          || sscanf(range, "e = %u to %u", &first, &last) != 2) {
+        fail("CKPT_BUF row: cannot read '%s'", text);
+        continue;
+      }
+      if (first != 0 || last + 1 != NSN_CKPT_BUF_ENTRIES) {
+        fail("CKPT_BUF entries %u to %u, header %u", first, last, NSN_CKPT_BUF_ENTRIES);
+      }
+      for (unsigned e = first; e <= last; e++) {
+        if (NSN_CKPT_BUF_LO_OFFSET(e) != lo_base + lo_stride * e
+            || NSN_CKPT_BUF_HI_OFFSET(e) != hi_base + hi_stride * e) {
+          fail("CKPT_BUF entry %u offsets differ", e);
+        }
+      }
+      continue;
+    }
+
+    if (strcmp(name, "MARKER") == 0) {
+      unsigned    high;
+      unsigned    low;
+      const char *value = strstr(text, "32'h");
+      if (value == NULL || sscanf(value, "32'h%x_%x", &high, &low) != 2
+          || ((high << 16) | low) != NSN_MARKER_VALUE) {
+        fail("MARKER value '%s' differs from 0x%08x", text, NSN_MARKER_VALUE);
+      }
+      continue;
+    }
+
+    if (strncmp(text, "as ", 3) == 0) {
+      struct table *source = table;
+      const char   *other = text + 3;
+      int           copied = 0;
+      for (int s = 0; s < source->rows; s++) {
+        if (strcmp(source->cell[s][1], other) == 0) {
+          check_reg_fields(name, source->cell[s][3]);
+          copied = 1;
+        }
+      }
+      if (!copied) {
+        fail("%s refers to unknown register '%s'", name, other);
+      }
+      continue;
+    }
+
+    check_reg_fields(name, text);
+  }
+
+  for (size_t i = 0; i < COUNT_OF(regs); i++) {
+    if (!regs[i].seen) {
+      fail("header register %s is not in the map", regs[i].name);
+    }
+  }
+  for (size_t i = 0; i < COUNT_OF(fields); i++) {
+    if (!fields[i].seen) {
+      fail("header field %s.%s is not in the map", fields[i].reg, fields[i].field);
+    }
+  }
+  free(table);
+}
+
+/* ==========================================================================
+ * Configuration record
+ * ========================================================================== */
+static void check_cfg6_reset(int section)
+{
+  unsigned soft;
+  unsigned hold;
+  const char *soft_text = NULL;
+  const char *hold_text = NULL;
+
+  for (int i = section; i >= 0 && i < line_count && i < section + 60; i++) {
+    if (soft_text == NULL) {
+      soft_text = strstr(lines[i], "soft_shifts ");
+    }
+    if (hold_text == NULL) {
+      hold_text = strstr(lines[i], "part_rst_cycles ");
+    }
+  }
+  if (soft_text == NULL || hold_text == NULL
+      || sscanf(soft_text, "soft_shifts %u", &soft) != 1
+      || sscanf(hold_text, "part_rst_cycles %u", &hold) != 1) {
+    fail("CFG6 reset values not found after the register map");
+    return;
+  }
+  if (NSN_FIELD_PUT(soft, NSN_CFG_SOFT_SHIFTS) + NSN_FIELD_PUT(hold, NSN_CFG_PART_RST_CYCLES)
+      != NSN_CFG6_RESET) {
+    fail("CFG6 reset soft_shifts %u part_rst_cycles %u, header 0x%08x", soft, hold,
+         NSN_CFG6_RESET);
+  }
+}
+
+static void check_cfg_record(void)
+{
+  struct table *table = calloc(1, sizeof *table);
+  int           section = find_section("10 Configuration Record");
+
+  if (!parse_table(section, table)) {
+    fail("configuration record table not parsed");
+    free(table);
+    return;
+  }
+
+  for (int r = 0; r < table->rows; r++) {
+    unsigned first;
+    unsigned last;
+    unsigned high;
+    unsigned low;
+    char     name[64];
+    int      matched = 0;
+
+    if (sscanf(table->cell[r][0], "%u to %u", &first, &last) != 2) {
+      if (sscanf(table->cell[r][0], "%u", &first) != 1) {
+        fail("configuration row '%s' has no word", table->cell[r][0]);
+        continue;
+      }
+      last = first;
+    }
+    if (!parse_range(table->cell[r][1], &high, &low)) {
+      fail("configuration row bits '%s' not read", table->cell[r][1]);
+      continue;
+    }
+    snprintf(name, sizeof name, "%s", table->cell[r][2]);
+    for (char *p = name; *p != '\0'; p++) {
+      *p = (char)toupper((unsigned char)*p);
+    }
+    for (size_t h = 0; h < COUNT_OF(cfgs); h++) {
+      if (strcmp(cfgs[h].field, name) != 0) {
+        continue;
+      }
+      matched = 1;
+      cfgs[h].seen = 1;
+      if (cfgs[h].word != first || cfgs[h].words != last - first + 1
+          || cfgs[h].mask != range_mask(high, low) || cfgs[h].shift != low) {
+        fail("CFG field %s: word %u to %u bits %u:%u, header word %u (%u) mask 0x%08x shift %u",
+             name, first, last, high, low, cfgs[h].word, cfgs[h].words, cfgs[h].mask,
+             cfgs[h].shift);
+      }
+    }
+    if (!matched) {
+      fail("configuration field %s has no header macro", name);
+    }
+  }
+  for (size_t h = 0; h < COUNT_OF(cfgs); h++) {
+    if (!cfgs[h].seen) {
+      fail("header CFG field %s is not in the record table", cfgs[h].field);
+    }
+  }
+  check_cfg6_reset(find_section("12.2 Map"));
+  free(table);
+}
+
+/* ==========================================================================
+ * State and reason codes
+ * ========================================================================== */
+static void check_codes(const char *title, struct code_ref *codes, size_t count)
+{
+  struct table *table = calloc(1, sizeof *table);
+
+  if (!parse_table(find_section(title), table)) {
+    fail("code table of '%s' not parsed", title);
+    free(table);
+    return;
+  }
+  for (int r = 0; r < table->rows; r++) {
+    unsigned code = (unsigned)strtoul(table->cell[r][0], NULL, 10);
+    int      matched = 0;
+    for (size_t h = 0; h < count; h++) {
+      if (strcmp(codes[h].name, table->cell[r][1]) == 0) {
+        matched = 1;
+        codes[h].seen = 1;
+        if (codes[h].code != code) {
+          fail("%s %s is %u, header %u", title, codes[h].name, code, codes[h].code);
+        }
+      }
+    }
+    if (!matched) {
+      fail("%s code %s has no header macro", title, table->cell[r][1]);
+    }
+  }
+  for (size_t h = 0; h < count; h++) {
+    if (!codes[h].seen) {
+      fail("header code %s is not in '%s'", codes[h].name, title);
+    }
+  }
+  free(table);
+}
+
+/* ==========================================================================
+ * SystemVerilog view of the header
+ * ========================================================================== */
+static int emit_sv(const char *path)
+{
+  FILE *file = fopen(path, "w");
+
+  if (file == NULL) {
+    fprintf(stderr, "FAIL: cannot write %s\n", path);
+    return 1;
+  }
+  fprintf(file, "// Generated by test_regs_header from nsn_regs.h, do not edit\n");
+  for (size_t i = 0; i < COUNT_OF(regs); i++) {
+    fprintf(file, "localparam logic [11:0] NSN_%s_OFFSET = 12'h%03x;\n", regs[i].name,
+            regs[i].offset);
+  }
+  for (size_t i = 0; i < COUNT_OF(fields); i++) {
+    fprintf(file, "localparam logic [31:0] NSN_%s_%s_MASK = 32'h%08x;\n", fields[i].reg,
+            fields[i].field, fields[i].mask);
+    fprintf(file, "localparam int unsigned NSN_%s_%s_SHIFT = %u;\n", fields[i].reg,
+            fields[i].field, fields[i].shift);
+  }
+  for (size_t i = 0; i < COUNT_OF(cfgs); i++) {
+    fprintf(file, "localparam int unsigned NSN_CFG_%s_WORD = %u;\n", cfgs[i].field,
+            cfgs[i].word);
+    fprintf(file, "localparam int unsigned NSN_CFG_%s_WORDS = %u;\n", cfgs[i].field,
+            cfgs[i].words);
+    fprintf(file, "localparam logic [31:0] NSN_CFG_%s_MASK = 32'h%08x;\n", cfgs[i].field,
+            cfgs[i].mask);
+    fprintf(file, "localparam int unsigned NSN_CFG_%s_SHIFT = %u;\n", cfgs[i].field,
+            cfgs[i].shift);
+  }
+  fprintf(file, "localparam logic [11:0] NSN_CFG_BASE_OFFSET = 12'h%03x;\n",
+          NSN_CFG_BASE_OFFSET);
+  fprintf(file, "localparam int unsigned NSN_CFG_FIRST = %u;\n", NSN_CFG_FIRST);
+  fprintf(file, "localparam int unsigned NSN_CFG_LAST = %u;\n", NSN_CFG_LAST);
+  fprintf(file, "localparam logic [31:0] NSN_CFG6_RESET = 32'h%08x;\n", NSN_CFG6_RESET);
+  fprintf(file, "localparam logic [31:0] NSN_MARKER_VALUE = 32'h%08x;\n", NSN_MARKER_VALUE);
+  fprintf(file, "localparam int unsigned NSN_CKPT_BUF_ENTRIES = %u;\n", NSN_CKPT_BUF_ENTRIES);
+  fprintf(file, "localparam logic [11:0] NSN_CKPT_BUF_HI_DELTA = 12'h%03x;\n",
+          NSN_CKPT_BUF_HI_OFFSET(0) - NSN_CKPT_BUF_LO_OFFSET(0));
+  fprintf(file, "localparam logic [11:0] NSN_CKPT_BUF_STRIDE = 12'h%03x;\n",
+          NSN_CKPT_BUF_LO_OFFSET(1) - NSN_CKPT_BUF_LO_OFFSET(0));
+  fclose(file);
+  return 0;
+}
+
+/* ==========================================================================
+ * Main
+ * ========================================================================== */
+int main(int argc, char **argv)
+{
+  const char *emit_path = NULL;
+
+  if (argc != 2 && !(argc == 4 && strcmp(argv[2], "--emit-sv") == 0)) {
+    fprintf(stderr, "usage: %s SPEC.rst [--emit-sv FILE]\n", argv[0]);
+    return 2;
+  }
+  if (argc == 4) {
+    emit_path = argv[3];
+  }
+
+  read_spec(argv[1]);
+  check_register_map();
+  check_cfg_record();
+  check_codes("8.2 Sequence", states, COUNT_OF(states));
+  check_codes("8.3 Verdict", reasons, COUNT_OF(reasons));
+
+  if (failures != 0) {
+    printf("FAIL test_regs_header: %d mismatches\n", failures);
+    return 1;
+  }
+  if (emit_path != NULL && emit_sv(emit_path) != 0) {
+    return 1;
+  }
+  printf("PASS test_regs_header\n");
+  return 0;
+}

@@ -1,0 +1,282 @@
+/* ==========================================================================
+ * nsn_regs.h : register offsets and fields of the APB target
+ * ========================================================================== */
+
+#ifndef NSN_REGS_H
+#define NSN_REGS_H
+
+/* ==========================================================================
+ * Identification
+ * ========================================================================== */
+#define NSN_ID_OFFSET                   0x000u
+#define NSN_MARKER_OFFSET               0x040u
+#define NSN_MARKER_VALUE                0x4E534E31u
+
+/* ==========================================================================
+ * Run control
+ * ========================================================================== */
+#define NSN_CTRL_OFFSET                 0x004u
+#define NSN_CTRL_START_SHIFT            0u
+#define NSN_CTRL_START_MASK             0x00000001u
+#define NSN_CTRL_ABORT_SHIFT            1u
+#define NSN_CTRL_ABORT_MASK             0x00000002u
+#define NSN_CTRL_CFG_SRC_SHIFT          2u
+#define NSN_CTRL_CFG_SRC_MASK           0x00000004u
+#define NSN_CTRL_COMP_ENTER_SHIFT       3u
+#define NSN_CTRL_COMP_ENTER_MASK        0x00000008u
+#define NSN_CTRL_COMP_EXIT_SHIFT        4u
+#define NSN_CTRL_COMP_EXIT_MASK         0x00000010u
+
+#define NSN_STATUS_OFFSET               0x008u
+#define NSN_STATUS_BUSY_SHIFT           0u
+#define NSN_STATUS_BUSY_MASK            0x00000001u
+#define NSN_STATUS_DONE_SHIFT           1u
+#define NSN_STATUS_DONE_MASK            0x00000002u
+#define NSN_STATUS_PASS_SHIFT           2u
+#define NSN_STATUS_PASS_MASK            0x00000004u
+#define NSN_STATUS_REASON_SHIFT         4u
+#define NSN_STATUS_REASON_MASK          0x000000F0u
+#define NSN_STATUS_STATE_SHIFT          8u
+#define NSN_STATUS_STATE_MASK           0x00000700u
+#define NSN_STATUS_LOCKOUT_SHIFT        12u
+#define NSN_STATUS_LOCKOUT_MASK         0x00001000u
+#define NSN_STATUS_SEC_SEEN_SHIFT       13u
+#define NSN_STATUS_SEC_SEEN_MASK        0x00002000u
+#define NSN_STATUS_DED_SEEN_SHIFT       14u
+#define NSN_STATUS_DED_SEEN_MASK        0x00004000u
+#define NSN_STATUS_COMP_ACTIVE_SHIFT    15u
+#define NSN_STATUS_COMP_ACTIVE_MASK     0x00008000u
+#define NSN_STATUS_SOURCE_SHIFT         16u
+#define NSN_STATUS_SOURCE_MASK          0x00030000u
+
+/* Run states in STATUS.STATE */
+#define NSN_STATE_IDLE                  0u
+#define NSN_STATE_FENCE                 1u
+#define NSN_STATE_TOKEN                 2u
+#define NSN_STATE_TEST                  3u
+#define NSN_STATE_RELEASE               4u
+#define NSN_STATE_PRST                  5u
+#define NSN_STATE_DONE                  6u
+#define NSN_STATE_RECOVER               7u
+
+/* Verdict reasons in STATUS.REASON */
+#define NSN_REASON_NONE                 0u
+#define NSN_REASON_CKPT_FAIL            1u
+#define NSN_REASON_FINAL_FAIL           2u
+#define NSN_REASON_DESC_DED             3u
+#define NSN_REASON_STREAM_DED           4u
+#define NSN_REASON_ABORT                5u
+#define NSN_REASON_START_WDOG           6u
+#define NSN_REASON_RUN_WDOG             7u
+#define NSN_REASON_NO_GOLDEN            8u
+#define NSN_REASON_DESC_INVALID         9u
+#define NSN_REASON_RESET                10u
+
+/* ==========================================================================
+ * Interrupts
+ * ========================================================================== */
+#define NSN_IRQ_STATUS_OFFSET           0x00Cu
+#define NSN_IRQ_STATUS_DONE_SHIFT       0u
+#define NSN_IRQ_STATUS_DONE_MASK        0x00000001u
+#define NSN_IRQ_STATUS_SEC_SHIFT        1u
+#define NSN_IRQ_STATUS_SEC_MASK         0x00000002u
+#define NSN_IRQ_STATUS_LOCKOUT_SHIFT    2u
+#define NSN_IRQ_STATUS_LOCKOUT_MASK     0x00000004u
+
+#define NSN_IRQ_ENABLE_OFFSET           0x010u
+#define NSN_IRQ_ENABLE_DONE_SHIFT       0u
+#define NSN_IRQ_ENABLE_DONE_MASK        0x00000001u
+#define NSN_IRQ_ENABLE_SEC_SHIFT        1u
+#define NSN_IRQ_ENABLE_SEC_MASK         0x00000002u
+#define NSN_IRQ_ENABLE_LOCKOUT_SHIFT    2u
+#define NSN_IRQ_ENABLE_LOCKOUT_MASK     0x00000004u
+
+/* ==========================================================================
+ * Watchdogs
+ * ========================================================================== */
+#define NSN_START_WDOG_OFFSET           0x020u
+#define NSN_RUN_WDOG_OFFSET             0x024u
+
+/* ==========================================================================
+ * Configuration record, CFGn at 0x040 + 4n for n = 1 to 15
+ * ========================================================================== */
+#define NSN_CFG_BASE_OFFSET             0x040u
+#define NSN_CFG_FIRST                   1u
+#define NSN_CFG_LAST                    15u
+#define NSN_CFG_OFFSET(n)               (NSN_CFG_BASE_OFFSET + 4u * (unsigned)(n))
+
+#define NSN_CFG_PAT_COUNT_WORD          1u
+#define NSN_CFG_PAT_COUNT_WORDS         1u
+#define NSN_CFG_PAT_COUNT_SHIFT         0u
+#define NSN_CFG_PAT_COUNT_MASK          0x000FFFFFu
+
+#define NSN_CFG_SHIFT_LEN_WORD          2u
+#define NSN_CFG_SHIFT_LEN_WORDS         1u
+#define NSN_CFG_SHIFT_LEN_SHIFT         0u
+#define NSN_CFG_SHIFT_LEN_MASK          0x000007FFu
+#define NSN_CFG_DIV_SEL_WORD            2u
+#define NSN_CFG_DIV_SEL_WORDS           1u
+#define NSN_CFG_DIV_SEL_SHIFT           12u
+#define NSN_CFG_DIV_SEL_MASK            0x00003000u
+#define NSN_CFG_BUDGET_WORD             2u
+#define NSN_CFG_BUDGET_WORDS            1u
+#define NSN_CFG_BUDGET_SHIFT            16u
+#define NSN_CFG_BUDGET_MASK             0x00030000u
+#define NSN_CFG_COMP_MODE_WORD          2u
+#define NSN_CFG_COMP_MODE_WORDS         1u
+#define NSN_CFG_COMP_MODE_SHIFT         20u
+#define NSN_CFG_COMP_MODE_MASK          0x00100000u
+
+#define NSN_CFG_CKPT_INTERVAL_WORD      3u
+#define NSN_CFG_CKPT_INTERVAL_WORDS     1u
+#define NSN_CFG_CKPT_INTERVAL_SHIFT     0u
+#define NSN_CFG_CKPT_INTERVAL_MASK      0x0000FFFFu
+#define NSN_CFG_RESEED_COUNT_WORD       3u
+#define NSN_CFG_RESEED_COUNT_WORDS      1u
+#define NSN_CFG_RESEED_COUNT_SHIFT      16u
+#define NSN_CFG_RESEED_COUNT_MASK       0xFFFF0000u
+
+#define NSN_CFG_MASK_COUNT_WORD         4u
+#define NSN_CFG_MASK_COUNT_WORDS        1u
+#define NSN_CFG_MASK_COUNT_SHIFT        0u
+#define NSN_CFG_MASK_COUNT_MASK         0x0000FFFFu
+#define NSN_CFG_EARLY_STOP_WORD         4u
+#define NSN_CFG_EARLY_STOP_WORDS        1u
+#define NSN_CFG_EARLY_STOP_SHIFT        16u
+#define NSN_CFG_EARLY_STOP_MASK         0x00010000u
+#define NSN_CFG_TP_ENABLE_WORD          4u
+#define NSN_CFG_TP_ENABLE_WORDS         1u
+#define NSN_CFG_TP_ENABLE_SHIFT         17u
+#define NSN_CFG_TP_ENABLE_MASK          0x00020000u
+#define NSN_CFG_COMP_MASK_EN_WORD       4u
+#define NSN_CFG_COMP_MASK_EN_WORDS      1u
+#define NSN_CFG_COMP_MASK_EN_SHIFT      18u
+#define NSN_CFG_COMP_MASK_EN_MASK       0x00040000u
+
+#define NSN_CFG_PULSE_MODE_WORD         5u
+#define NSN_CFG_PULSE_MODE_WORDS        1u
+#define NSN_CFG_PULSE_MODE_SHIFT        0u
+#define NSN_CFG_PULSE_MODE_MASK         0x000000FFu
+#define NSN_CFG_GAP_WORD                5u
+#define NSN_CFG_GAP_WORDS               1u
+#define NSN_CFG_GAP_SHIFT               8u
+#define NSN_CFG_GAP_MASK                0x00000F00u
+#define NSN_CFG_PRE_SETTLE_WORD         5u
+#define NSN_CFG_PRE_SETTLE_WORDS        1u
+#define NSN_CFG_PRE_SETTLE_SHIFT        12u
+#define NSN_CFG_PRE_SETTLE_MASK         0x0000F000u
+#define NSN_CFG_POST_SETTLE_WORD        5u
+#define NSN_CFG_POST_SETTLE_WORDS       1u
+#define NSN_CFG_POST_SETTLE_SHIFT       16u
+#define NSN_CFG_POST_SETTLE_MASK        0x000F0000u
+
+#define NSN_CFG_SOFT_SHIFTS_WORD        6u
+#define NSN_CFG_SOFT_SHIFTS_WORDS       1u
+#define NSN_CFG_SOFT_SHIFTS_SHIFT       0u
+#define NSN_CFG_SOFT_SHIFTS_MASK        0x0000FFFFu
+#define NSN_CFG_PART_RST_CYCLES_WORD    6u
+#define NSN_CFG_PART_RST_CYCLES_WORDS   1u
+#define NSN_CFG_PART_RST_CYCLES_SHIFT   16u
+#define NSN_CFG_PART_RST_CYCLES_MASK    0xFFFF0000u
+
+#define NSN_CFG_XB_SEL_WORD             7u
+#define NSN_CFG_XB_SEL_WORDS            1u
+#define NSN_CFG_XB_SEL_SHIFT            0u
+#define NSN_CFG_XB_SEL_MASK             0x000000FFu
+#define NSN_CFG_COMP_INIT_ADV_WORD      7u
+#define NSN_CFG_COMP_INIT_ADV_WORDS     1u
+#define NSN_CFG_COMP_INIT_ADV_SHIFT     8u
+#define NSN_CFG_COMP_INIT_ADV_MASK      0x00000F00u
+
+#define NSN_CFG_STATIC_MASK_WORD        8u
+#define NSN_CFG_STATIC_MASK_WORDS       4u
+#define NSN_CFG_STATIC_MASK_SHIFT       0u
+#define NSN_CFG_STATIC_MASK_MASK        0xFFFFFFFFu
+
+#define NSN_CFG_TP_BOUND_WORD           12u
+#define NSN_CFG_TP_BOUND_WORDS          3u
+#define NSN_CFG_TP_BOUND_SHIFT          0u
+#define NSN_CFG_TP_BOUND_MASK           0x000FFFFFu
+
+#define NSN_CFG_TP_GROUPS_WORD          15u
+#define NSN_CFG_TP_GROUPS_WORDS         1u
+#define NSN_CFG_TP_GROUPS_SHIFT         0u
+#define NSN_CFG_TP_GROUPS_MASK          0xFFFFFFFFu
+
+/* Reset values that differ from zero */
+#define NSN_CFG6_RESET                  0x00100040u
+
+/* ==========================================================================
+ * Register run inputs
+ * ========================================================================== */
+#define NSN_SEED_LO_OFFSET              0x080u
+#define NSN_SEED_LO_VALUE_SHIFT         0u
+#define NSN_SEED_LO_VALUE_MASK          0xFFFFFFFFu
+#define NSN_SEED_HI_OFFSET              0x084u
+#define NSN_SEED_HI_VALUE_SHIFT         0u
+#define NSN_SEED_HI_VALUE_MASK          0xFFFFFFFFu
+#define NSN_GOLDEN_LO_OFFSET            0x088u
+#define NSN_GOLDEN_LO_VALUE_SHIFT       0u
+#define NSN_GOLDEN_LO_VALUE_MASK        0xFFFFFFFFu
+#define NSN_GOLDEN_HI_OFFSET            0x08Cu
+#define NSN_GOLDEN_HI_VALUE_SHIFT       0u
+#define NSN_GOLDEN_HI_VALUE_MASK        0xFFFFFFFFu
+#define NSN_GOLDEN_EN_OFFSET            0x090u
+#define NSN_GOLDEN_EN_ENABLE_SHIFT      0u
+#define NSN_GOLDEN_EN_ENABLE_MASK       0x00000001u
+
+/* ==========================================================================
+ * Run results
+ * ========================================================================== */
+#define NSN_MISR_LO_OFFSET              0x0A0u
+#define NSN_MISR_LO_VALUE_SHIFT         0u
+#define NSN_MISR_LO_VALUE_MASK          0xFFFFFFFFu
+#define NSN_MISR_HI_OFFSET              0x0A4u
+#define NSN_MISR_HI_VALUE_SHIFT         0u
+#define NSN_MISR_HI_VALUE_MASK          0xFFFFFFFFu
+#define NSN_FIRST_FAIL_OFFSET           0x0A8u
+#define NSN_FIRST_FAIL_INDEX_SHIFT      0u
+#define NSN_FIRST_FAIL_INDEX_MASK       0x0000FFFFu
+#define NSN_FIRST_FAIL_VALID_SHIFT      31u
+#define NSN_FIRST_FAIL_VALID_MASK       0x80000000u
+#define NSN_CKPT_COUNT_OFFSET           0x0ACu
+#define NSN_CKPT_COUNT_COUNT_SHIFT      0u
+#define NSN_CKPT_COUNT_COUNT_MASK       0x0000FFFFu
+#define NSN_PAT_DONE_OFFSET             0x0BCu
+#define NSN_PAT_DONE_COUNT_SHIFT        0u
+#define NSN_PAT_DONE_COUNT_MASK         0x000FFFFFu
+
+/* ==========================================================================
+ * OTP error log
+ * ========================================================================== */
+#define NSN_ECC_SEC_COUNT_OFFSET        0x0B0u
+#define NSN_ECC_SEC_COUNT_COUNT_SHIFT   0u
+#define NSN_ECC_SEC_COUNT_COUNT_MASK    0x0000FFFFu
+#define NSN_ECC_SEC_ADDR_OFFSET         0x0B4u
+#define NSN_ECC_SEC_ADDR_ADDR_SHIFT     0u
+#define NSN_ECC_SEC_ADDR_ADDR_MASK      0x0000FFFFu
+#define NSN_ECC_SEC_ADDR_VALID_SHIFT    31u
+#define NSN_ECC_SEC_ADDR_VALID_MASK     0x80000000u
+#define NSN_ECC_DED_ADDR_OFFSET         0x0B8u
+#define NSN_ECC_DED_ADDR_ADDR_SHIFT     0u
+#define NSN_ECC_DED_ADDR_ADDR_MASK      0x0000FFFFu
+#define NSN_ECC_DED_ADDR_VALID_SHIFT    31u
+#define NSN_ECC_DED_ADDR_VALID_MASK     0x80000000u
+
+/* ==========================================================================
+ * Checkpoint buffer
+ * ========================================================================== */
+#define NSN_CKPT_BUF_OFFSET             0x100u
+#define NSN_CKPT_BUF_ENTRIES            32u
+#define NSN_CKPT_BUF_LO_OFFSET(e)       (NSN_CKPT_BUF_OFFSET + 8u * (unsigned)(e))
+#define NSN_CKPT_BUF_HI_OFFSET(e)       (NSN_CKPT_BUF_OFFSET + 4u + 8u * (unsigned)(e))
+
+/* ==========================================================================
+ * Field access
+ * ========================================================================== */
+#define NSN_FIELD_GET(value, reg_field) \
+  (((value) & reg_field##_MASK) >> reg_field##_SHIFT)
+#define NSN_FIELD_PUT(value, reg_field) \
+  (((unsigned)(value) << reg_field##_SHIFT) & reg_field##_MASK)
+
+#endif /* NSN_REGS_H */
