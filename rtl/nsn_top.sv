@@ -610,6 +610,7 @@ module nsn_top
     .i_clk         (i_clk),
     .i_rst_n       (rst_n),
     .i_chain_so    (chain_so_r),
+    .i_clear       (run_start),
     .i_sample      (sample),
     .i_sample_valid(sample_valid),
     .i_sample_ckpt (sample_ckpt),
