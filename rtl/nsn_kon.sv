@@ -5,144 +5,861 @@
 module nsn_kon
   import nsn_pkg::*;
 #(
-  parameter int unsigned AXI_ID_W       = 4,
-  parameter int unsigned AXI_ADDR_W     = 32,
-  parameter int unsigned AXI_DATA_W     = 64,
-  parameter int unsigned MAX_OUTSTAND   = 16
+    parameter int unsigned AXI_ID_W     = 4,
+    parameter int unsigned AXI_ADDR_W   = 32,
+    parameter int unsigned AXI_DATA_W   = 64,
+    parameter int unsigned MAX_OUTSTAND = 16
 ) (
-  input  logic                  i_clk,
-  input  logic                  i_rst_n,        // synchronized block reset
-  input  logic                  i_axi_rst_n,    // synchronized fence reset
-  input  cfg_t                  i_cfg,
-  input  logic [WDOG_W-1:0]     i_start_wdog,
-  input  logic [WDOG_W-1:0]     i_run_wdog,
-  // start and abort sources, synchronized
-  input  logic                  i_autostart,
-  input  logic                  i_pwr_good,
-  input  logic                  i_sm_start,
-  input  logic                  i_sm_abort,
-  input  logic                  i_reg_start,    // pulse, accepted only when idle
-  input  logic                  i_reg_cfg_src,  // with i_reg_start: 1 register run
-  input  logic                  i_reg_abort,    // pulse
-  input  logic                  i_tap_start,    // pulse
-  input  logic                  i_tap_abort,    // pulse or level
-  // nsn_gld
-  output logic                  o_fetch_start,  // pulse, OTP run
-  output logic                  o_reg_run,      // level for the run: register run
-  output logic                  o_run_active,   // level, a run holds the streams
-  input  logic                  i_desc_done,
-  input  logic                  i_desc_err,
-  input  logic                  i_desc_ded,     // with i_desc_err: DED, else invalid
-  input  logic                  i_stream_ded,   // sticky during the run
-  // nsn_seq
-  output logic                  o_seq_start,
-  output logic                  o_seq_abort,
-  output div_e                  o_div,
-  input  logic                  i_seq_shift_edge,
-  input  logic                  i_seq_done,
-  input  logic                  i_seq_aborted,
-  // nsn_misr
-  output logic                  o_ckpt_cmp_en,
-  output logic                  o_final_cmp_en,
-  input  logic                  i_final_done,
-  input  logic                  i_final_pass,
-  input  logic                  i_ckpt_fail,
-  input  logic                  i_golden_en,    // register run final compare
-  // power token
-  output logic                  o_pwr_req,
-  input  logic                  i_pwr_gnt,      // synchronized
-  // partition
-  output logic                  o_test_mode,
-  output logic                  o_part_rst_n,
-  output logic                  o_in_system,    // fence request to partition reset release
-  // safety manager and status
-  output logic                  o_done,
-  output logic                  o_pass_rail,
-  output logic                  o_fail_rail,
-  output logic                  o_busy,
-  output reason_e               o_reason,
-  output logic [2:0]            o_state,
-  output start_src_e            o_source,
-  output logic                  o_run_start,    // pulse, run results clear
-  output logic                  o_start_refused, // pulse, start event while busy
-  // AW channel
-  input  logic [AXI_ID_W-1:0] i_part_awid,
-  input  logic [AXI_ADDR_W-1:0] i_part_awaddr,
-  input  logic [7:0] i_part_awlen,
-  input  logic [2:0] i_part_awsize,
-  input  logic [1:0] i_part_awburst,
-  input  logic i_part_awlock,
-  input  logic [3:0] i_part_awcache,
-  input  logic [2:0] i_part_awprot,
-  input  logic [3:0] i_part_awqos,
-  input  logic i_part_awvalid,
-  output logic o_part_awready,
-  output logic [AXI_ID_W-1:0] o_ic_awid,
-  output logic [AXI_ADDR_W-1:0] o_ic_awaddr,
-  output logic [7:0] o_ic_awlen,
-  output logic [2:0] o_ic_awsize,
-  output logic [1:0] o_ic_awburst,
-  output logic o_ic_awlock,
-  output logic [3:0] o_ic_awcache,
-  output logic [2:0] o_ic_awprot,
-  output logic [3:0] o_ic_awqos,
-  output logic o_ic_awvalid,
-  input  logic i_ic_awready,
-  // W channel
-  input  logic [AXI_DATA_W-1:0] i_part_wdata,
-  input  logic [AXI_DATA_W/8-1:0] i_part_wstrb,
-  input  logic i_part_wlast,
-  input  logic i_part_wvalid,
-  output logic o_part_wready,
-  output logic [AXI_DATA_W-1:0] o_ic_wdata,
-  output logic [AXI_DATA_W/8-1:0] o_ic_wstrb,
-  output logic o_ic_wlast,
-  output logic o_ic_wvalid,
-  input  logic i_ic_wready,
-  // B channel
-  input  logic [AXI_ID_W-1:0] i_ic_bid,
-  input  logic [1:0] i_ic_bresp,
-  input  logic i_ic_bvalid,
-  output logic o_ic_bready,
-  output logic [AXI_ID_W-1:0] o_part_bid,
-  output logic [1:0] o_part_bresp,
-  output logic o_part_bvalid,
-  input  logic i_part_bready,
-  // AR channel
-  input  logic [AXI_ID_W-1:0] i_part_arid,
-  input  logic [AXI_ADDR_W-1:0] i_part_araddr,
-  input  logic [7:0] i_part_arlen,
-  input  logic [2:0] i_part_arsize,
-  input  logic [1:0] i_part_arburst,
-  input  logic i_part_arlock,
-  input  logic [3:0] i_part_arcache,
-  input  logic [2:0] i_part_arprot,
-  input  logic [3:0] i_part_arqos,
-  input  logic i_part_arvalid,
-  output logic o_part_arready,
-  output logic [AXI_ID_W-1:0] o_ic_arid,
-  output logic [AXI_ADDR_W-1:0] o_ic_araddr,
-  output logic [7:0] o_ic_arlen,
-  output logic [2:0] o_ic_arsize,
-  output logic [1:0] o_ic_arburst,
-  output logic o_ic_arlock,
-  output logic [3:0] o_ic_arcache,
-  output logic [2:0] o_ic_arprot,
-  output logic [3:0] o_ic_arqos,
-  output logic o_ic_arvalid,
-  input  logic i_ic_arready,
-  // R channel
-  input  logic [AXI_ID_W-1:0] i_ic_rid,
-  input  logic [AXI_DATA_W-1:0] i_ic_rdata,
-  input  logic [1:0] i_ic_rresp,
-  input  logic i_ic_rlast,
-  input  logic i_ic_rvalid,
-  output logic o_ic_rready,
-  output logic [AXI_ID_W-1:0] o_part_rid,
-  output logic [AXI_DATA_W-1:0] o_part_rdata,
-  output logic [1:0] o_part_rresp,
-  output logic o_part_rlast,
-  output logic o_part_rvalid,
-  input  logic i_part_rready
+    input logic i_clk,
+    input logic i_rst_n,  // synchronized block reset
+    input logic i_axi_rst_n,  // synchronized fence reset
+    // only the run-control fields of the record are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [WDOG_W-1:0] i_start_wdog,
+    input logic [WDOG_W-1:0] i_run_wdog,
+    // start and abort sources, synchronized
+    input logic i_autostart,
+    input logic i_pwr_good,
+    input logic i_sm_start,
+    input logic i_sm_abort,
+    input logic i_reg_start,  // pulse, accepted only when idle
+    input logic i_reg_cfg_src,  // with i_reg_start: 1 register run
+    input logic i_reg_abort,  // pulse
+    input logic i_tap_start,  // pulse
+    input logic i_tap_abort,  // pulse or level
+    // nsn_gld
+    output logic o_fetch_start,  // pulse, OTP run
+    output logic o_reg_run,  // level for the run: register run
+    output logic o_run_active,  // level, a run holds the streams
+    input logic i_desc_done,
+    input logic i_desc_err,
+    input logic i_desc_ded,  // with i_desc_err: DED, else invalid
+    input logic i_stream_ded,  // sticky during the run
+    // nsn_seq
+    output logic o_seq_start,
+    output logic o_seq_abort,
+    output div_e o_div,
+    input logic i_seq_shift_edge,
+    input logic i_seq_done,
+    input logic i_seq_aborted,
+    // nsn_misr
+    output logic o_ckpt_cmp_en,
+    output logic o_final_cmp_en,
+    input logic i_final_done,
+    input logic i_final_pass,
+    input logic i_ckpt_fail,
+    input logic i_golden_en,  // register run final compare
+    // power token
+    output logic o_pwr_req,
+    input logic i_pwr_gnt,  // synchronized
+    // partition
+    output logic o_test_mode,
+    output logic o_part_rst_n,
+    output logic o_in_system,  // fence request to partition reset release
+    // safety manager and status
+    output logic o_done,
+    output logic o_pass_rail,
+    output logic o_fail_rail,
+    output logic o_busy,
+    output reason_e o_reason,
+    output logic [2:0] o_state,
+    output start_src_e o_source,
+    output logic o_run_start,  // pulse, run results clear
+    output logic o_start_refused,  // pulse, start event while busy
+    // AW channel
+    input logic [AXI_ID_W-1:0] i_part_awid,
+    input logic [AXI_ADDR_W-1:0] i_part_awaddr,
+    input logic [7:0] i_part_awlen,
+    input logic [2:0] i_part_awsize,
+    input logic [1:0] i_part_awburst,
+    input logic i_part_awlock,
+    input logic [3:0] i_part_awcache,
+    input logic [2:0] i_part_awprot,
+    input logic [3:0] i_part_awqos,
+    input logic i_part_awvalid,
+    output logic o_part_awready,
+    output logic [AXI_ID_W-1:0] o_ic_awid,
+    output logic [AXI_ADDR_W-1:0] o_ic_awaddr,
+    output logic [7:0] o_ic_awlen,
+    output logic [2:0] o_ic_awsize,
+    output logic [1:0] o_ic_awburst,
+    output logic o_ic_awlock,
+    output logic [3:0] o_ic_awcache,
+    output logic [2:0] o_ic_awprot,
+    output logic [3:0] o_ic_awqos,
+    output logic o_ic_awvalid,
+    input logic i_ic_awready,
+    // W channel
+    input logic [AXI_DATA_W-1:0] i_part_wdata,
+    input logic [AXI_DATA_W/8-1:0] i_part_wstrb,
+    input logic i_part_wlast,
+    input logic i_part_wvalid,
+    output logic o_part_wready,
+    output logic [AXI_DATA_W-1:0] o_ic_wdata,
+    output logic [AXI_DATA_W/8-1:0] o_ic_wstrb,
+    output logic o_ic_wlast,
+    output logic o_ic_wvalid,
+    input logic i_ic_wready,
+    // B channel
+    input logic [AXI_ID_W-1:0] i_ic_bid,
+    input logic [1:0] i_ic_bresp,
+    input logic i_ic_bvalid,
+    output logic o_ic_bready,
+    output logic [AXI_ID_W-1:0] o_part_bid,
+    output logic [1:0] o_part_bresp,
+    output logic o_part_bvalid,
+    input logic i_part_bready,
+    // AR channel
+    input logic [AXI_ID_W-1:0] i_part_arid,
+    input logic [AXI_ADDR_W-1:0] i_part_araddr,
+    input logic [7:0] i_part_arlen,
+    input logic [2:0] i_part_arsize,
+    input logic [1:0] i_part_arburst,
+    input logic i_part_arlock,
+    input logic [3:0] i_part_arcache,
+    input logic [2:0] i_part_arprot,
+    input logic [3:0] i_part_arqos,
+    input logic i_part_arvalid,
+    output logic o_part_arready,
+    output logic [AXI_ID_W-1:0] o_ic_arid,
+    output logic [AXI_ADDR_W-1:0] o_ic_araddr,
+    output logic [7:0] o_ic_arlen,
+    output logic [2:0] o_ic_arsize,
+    output logic [1:0] o_ic_arburst,
+    output logic o_ic_arlock,
+    output logic [3:0] o_ic_arcache,
+    output logic [2:0] o_ic_arprot,
+    output logic [3:0] o_ic_arqos,
+    output logic o_ic_arvalid,
+    input logic i_ic_arready,
+    // R channel
+    input logic [AXI_ID_W-1:0] i_ic_rid,
+    input logic [AXI_DATA_W-1:0] i_ic_rdata,
+    input logic [1:0] i_ic_rresp,
+    input logic i_ic_rlast,
+    input logic i_ic_rvalid,
+    output logic o_ic_rready,
+    output logic [AXI_ID_W-1:0] o_part_rid,
+    output logic [AXI_DATA_W-1:0] o_part_rdata,
+    output logic [1:0] o_part_rresp,
+    output logic o_part_rlast,
+    output logic o_part_rvalid,
+    input logic i_part_rready
 );
+
+  // ==========================================================================
+  // Sizes and states
+  // ==========================================================================
+  // The input synchronizers leave reset with their reset value, so their
+  // first samples are not taken as levels or edges.
+  localparam int unsigned SYNC_DEPTH = 2;
+  localparam int unsigned BLANK_W = $clog2(SYNC_DEPTH + 1);
+  // After a watchdog expiry the run is forced to PRST when the sequencer or
+  // the token has not let go within this many cycles.
+  localparam int unsigned GRACE_CYCLES = 32;
+  localparam int unsigned GRACE_W = $clog2(GRACE_CYCLES + 1);
+
+  localparam logic [BLANK_W-1:0] BLANK_END = BLANK_W'(SYNC_DEPTH);
+  localparam logic [GRACE_W-1:0] GRACE_END = GRACE_W'(GRACE_CYCLES);
+
+  typedef enum logic [2:0] {
+    KON_IDLE    = 3'd0,
+    KON_FENCE   = 3'd1,
+    KON_TOKEN   = 3'd2,
+    KON_TEST    = 3'd3,
+    KON_RELEASE = 3'd4,
+    KON_PRST    = 3'd5,
+    KON_DONE    = 3'd6,
+    KON_RECOVER = 3'd7
+  } kon_state_e;
+
+  typedef enum logic [1:0] {
+    SOFT_SLOW = 2'd0,
+    SOFT_MID  = 2'd1,
+    SOFT_OFF  = 2'd2
+  } soft_e;
+
+  kon_state_e               state_r;
+  kon_state_e               state_nxt;
+
+  logic                     fence_close;
+  logic                     fence_open;
+  logic                     fence_ack;
+
+  // ==========================================================================
+  // Start and abort events
+  // ==========================================================================
+  logic       [BLANK_W-1:0] blank_r;
+  logic                     inputs_live;
+  logic                     pwr_good_armed_r;
+  logic                     pwr_good_prev_r;
+  logic                     sm_start_prev_r;
+  logic                     sm_abort_prev_r;
+
+  logic                     pwr_good_rise;
+  logic                     sm_start_rise;
+  logic                     sm_abort_rise;
+  logic                     abort_req;
+  logic                     start_req;
+  logic                     can_start;
+  logic                     start_accept;
+  logic                     start_refused;
+  start_src_e               start_src;
+  logic                     start_reg_run;
+
+  assign inputs_live = (blank_r == BLANK_END);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      blank_r          <= '0;
+      pwr_good_armed_r <= 1'b0;
+      pwr_good_prev_r  <= 1'b1;
+      sm_start_prev_r  <= 1'b1;
+      sm_abort_prev_r  <= 1'b1;
+    end else if (!inputs_live) begin
+      blank_r <= blank_r + BLANK_W'(1);
+    end else begin
+      pwr_good_armed_r <= pwr_good_armed_r || !i_pwr_good;
+      pwr_good_prev_r  <= i_pwr_good;
+      sm_start_prev_r  <= i_sm_start;
+      sm_abort_prev_r  <= i_sm_abort;
+    end
+  end
+
+  assign pwr_good_rise = inputs_live && pwr_good_armed_r && i_pwr_good && !pwr_good_prev_r;
+  assign sm_start_rise = inputs_live && i_sm_start && !sm_start_prev_r;
+  assign sm_abort_rise = inputs_live && i_sm_abort && !sm_abort_prev_r;
+
+  assign abort_req = sm_abort_rise || i_reg_abort || i_tap_abort;
+  assign start_req = i_reg_start || sm_start_rise || i_tap_start || (i_autostart && pwr_good_rise);
+
+  assign can_start = (state_r == KON_IDLE) || (state_r == KON_DONE) || (state_r == KON_RECOVER);
+
+  // abort wins over a start in the same cycle
+  assign start_accept = can_start && start_req && !abort_req;
+  assign start_refused = i_reg_start && !can_start;
+
+  // APB first
+  always_comb begin
+    start_reg_run = 1'b0;
+    if (i_reg_start) begin
+      start_src     = SRC_APB;
+      start_reg_run = i_reg_cfg_src;
+    end else if (sm_start_rise) begin
+      start_src = SRC_SM;
+    end else if (i_tap_start) begin
+      start_src = SRC_TAP;
+    end else begin
+      start_src = SRC_PWR_GOOD;
+    end
+  end
+
+  // ==========================================================================
+  // Run registers
+  // ==========================================================================
+  logic                     busy_r;
+  logic                     reg_run_r;
+  start_src_e               source_r;
+  logic                     ckpt_cmp_en_r;
+  logic                     final_cmp_en_r;
+  logic                     in_system_r;
+  logic                     run_start_r;
+  logic                     fetch_start_r;
+  logic                     refused_r;
+
+  logic                     desc_ok_r;
+  logic                     seq_ok_r;
+  logic                     final_ok_r;
+  reason_e                  reason_r;
+  reason_e                  reason_nxt;
+  logic                     done_r;
+  logic                     pass_rail_r;
+  logic                     pass_rail_nxt;
+  logic                     fail_rail_r;
+  logic                     fail_rail_nxt;
+
+  logic                     pwr_req_r;
+  logic                     pwr_req_nxt;
+  logic                     test_mode_r;
+  logic                     test_mode_nxt;
+  logic                     seq_start_r;
+  logic                     seq_abort_r;
+  logic                     seq_abort_nxt;
+
+  logic                     desc_err_evt;
+  logic                     stop_req;
+  logic                     force_end;
+  logic                     enter_done;
+  logic                     enter_test;
+  logic                     enter_hold;
+  logic                     grant_taken;
+
+  // ==========================================================================
+  // Watchdogs
+  // ==========================================================================
+  // One down counter serves both: loaded with the start limit at the start
+  // event and with the run limit at the grant.
+  logic       [ WDOG_W-1:0] wdog_left_r;
+  logic                     wdog_run_r;
+  logic                     wdog_fired_r;
+  logic       [GRACE_W-1:0] grace_r;
+  logic                     wdog_expiry;
+  logic                     start_wdog_exp;
+  logic                     run_wdog_exp;
+
+  assign wdog_expiry    = busy_r && !wdog_fired_r && (wdog_left_r == '0);
+  assign start_wdog_exp = wdog_expiry && !wdog_run_r;
+  assign run_wdog_exp   = wdog_expiry && wdog_run_r;
+
+  assign force_end      = wdog_fired_r && (grace_r == GRACE_END);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wdog_left_r  <= '0;
+      wdog_run_r   <= 1'b0;
+      wdog_fired_r <= 1'b0;
+      grace_r      <= '0;
+    end else if (start_accept) begin
+      wdog_left_r  <= i_start_wdog;
+      wdog_run_r   <= 1'b0;
+      wdog_fired_r <= 1'b0;
+      grace_r      <= '0;
+    end else if (grant_taken) begin
+      wdog_left_r <= i_run_wdog;
+      wdog_run_r  <= 1'b1;
+    end else begin
+      if (busy_r && (wdog_left_r != '0)) begin
+        wdog_left_r <= wdog_left_r - WDOG_W'(1);
+      end
+      if (wdog_expiry) begin
+        wdog_fired_r <= 1'b1;
+      end
+      if (wdog_fired_r && !force_end) begin
+        grace_r <= grace_r + GRACE_W'(1);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+  logic [CNT16_W-1:0] hold_r;
+  logic               hold_end;
+  logic [CNT16_W-1:0] hold_load;
+
+  assign hold_end     = (hold_r == '0);
+  assign hold_load    = (i_cfg.part_rst_cycles == '0) ? '0 : i_cfg.part_rst_cycles - CNT16_W'(1);
+
+  assign desc_err_evt = (state_r == KON_FENCE) && !reg_run_r && i_desc_err;
+  assign stop_req     = busy_r && (abort_req || wdog_expiry);
+  assign grant_taken  = (state_r == KON_TOKEN) && !stop_req && pwr_req_r && i_pwr_gnt;
+
+  always_comb begin
+    state_nxt   = state_r;
+    fence_close = 1'b0;
+    fence_open  = 1'b0;
+    unique case (state_r)
+      KON_IDLE, KON_DONE: begin
+        // a fence left draining by a block reset is simply reopened
+        fence_open = !fence_ack;
+        if (start_accept) begin
+          state_nxt = KON_FENCE;
+        end else if (fence_ack) begin
+          state_nxt = KON_RECOVER;
+        end
+      end
+      KON_RECOVER: begin
+        if (start_accept) begin
+          state_nxt = KON_FENCE;
+        end else if (hold_end) begin
+          fence_open = 1'b1;
+          state_nxt  = KON_IDLE;
+        end
+      end
+      KON_FENCE: begin
+        fence_close = 1'b1;
+        if (stop_req || desc_err_evt) begin
+          if (fence_ack) begin
+            state_nxt = KON_PRST;
+          end else begin
+            fence_open = 1'b1;
+            state_nxt  = KON_DONE;
+          end
+        end else if (fence_ack && (reg_run_r || desc_ok_r)) begin
+          state_nxt = KON_TOKEN;
+        end
+      end
+      KON_TOKEN: begin
+        if (stop_req) begin
+          state_nxt = KON_RELEASE;
+        end else if (grant_taken) begin
+          state_nxt = KON_TEST;
+        end
+      end
+      KON_TEST: begin
+        if (i_seq_done || force_end) begin
+          state_nxt = KON_RELEASE;
+        end
+      end
+      KON_RELEASE: begin
+        if (!i_pwr_gnt || force_end) begin
+          state_nxt = KON_PRST;
+        end
+      end
+      KON_PRST: begin
+        if (hold_end) begin
+          fence_open = 1'b1;
+          state_nxt  = KON_DONE;
+        end
+      end
+      default: state_nxt = KON_IDLE;
+    endcase
+  end
+
+  assign enter_done = (state_nxt == KON_DONE) && busy_r;
+  assign enter_test = (state_nxt == KON_TEST) && (state_r != KON_TEST);
+  assign enter_hold = ((state_nxt == KON_PRST) && (state_r != KON_PRST))
+                      || ((state_nxt == KON_RECOVER) && (state_r != KON_RECOVER));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= KON_IDLE;
+      hold_r  <= '0;
+    end else begin
+      state_r <= state_nxt;
+      if (enter_hold) begin
+        hold_r <= hold_load;
+      end else if (!hold_end) begin
+        hold_r <= hold_r - CNT16_W'(1);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Token, test mode and sequencer
+  // ==========================================================================
+  // The request rises only with the grant low, so a grant left over from a
+  // run that ended before it arrived is never taken.
+  assign pwr_req_nxt   = ((state_nxt == KON_TOKEN) && (pwr_req_r || !i_pwr_gnt))
+                         || (state_nxt == KON_TEST);
+  assign test_mode_nxt = (state_nxt == KON_TEST) || ((state_nxt == KON_RELEASE) && test_mode_r);
+  assign seq_abort_nxt = (state_nxt == KON_TEST) && (seq_abort_r || stop_req);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pwr_req_r   <= 1'b0;
+      test_mode_r <= 1'b0;
+      seq_start_r <= 1'b0;
+      seq_abort_r <= 1'b0;
+    end else begin
+      pwr_req_r   <= pwr_req_nxt;
+      test_mode_r <= test_mode_nxt;
+      seq_start_r <= enter_test;
+      seq_abort_r <= seq_abort_nxt;
+    end
+  end
+
+  // ==========================================================================
+  // Soft start
+  // ==========================================================================
+  soft_e               soft_r;
+  soft_e               soft_nxt;
+  logic  [CNT16_W-1:0] soft_cnt_r;
+  logic  [CNT16_W-1:0] soft_cnt_nxt;
+  div_e                div_r;
+  div_e                div_nxt;
+  div_e                div_prog;
+  div_e                div_mid;
+
+  // code 3 reads as N = 2
+  assign div_prog = ((i_cfg.div_sel == DIV_8) || (i_cfg.div_sel == DIV_4)) ? i_cfg.div_sel : DIV_2;
+  assign div_mid  = (div_prog == DIV_8) ? DIV_8 : DIV_4;
+
+  always_comb begin
+    soft_nxt     = soft_r;
+    soft_cnt_nxt = soft_cnt_r;
+    if (enter_test) begin
+      soft_nxt     = (i_cfg.soft_shifts == '0) ? SOFT_OFF : SOFT_SLOW;
+      soft_cnt_nxt = '0;
+    end else if ((state_r == KON_TEST) && i_seq_shift_edge && (soft_r != SOFT_OFF)) begin
+      soft_cnt_nxt = soft_cnt_r + CNT16_W'(1);
+      if (soft_cnt_nxt == i_cfg.soft_shifts) begin
+        soft_cnt_nxt = '0;
+        soft_nxt     = (soft_r == SOFT_SLOW) ? SOFT_MID : SOFT_OFF;
+      end
+    end
+  end
+
+  always_comb begin
+    unique case (soft_nxt)
+      SOFT_SLOW: div_nxt = DIV_8;
+      SOFT_MID:  div_nxt = div_mid;
+      default:   div_nxt = div_prog;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      soft_r     <= SOFT_OFF;
+      soft_cnt_r <= '0;
+      div_r      <= DIV_8;
+    end else begin
+      soft_r     <= soft_nxt;
+      soft_cnt_r <= soft_cnt_nxt;
+      div_r      <= div_nxt;
+    end
+  end
+
+  // ==========================================================================
+  // Verdict
+  // ==========================================================================
+  reason_e cause;
+  reason_e reason_run;
+  reason_e reason_end;
+  logic    pass_end;
+  logic    fail_end;
+
+  // first cause of this cycle
+  always_comb begin
+    cause = RSN_NONE;
+    if (desc_err_evt) begin
+      cause = i_desc_ded ? RSN_DESC_DED : RSN_DESC_INVALID;
+    end else if (busy_r && i_stream_ded) begin
+      cause = RSN_STREAM_DED;
+    end else if (busy_r && ckpt_cmp_en_r && i_ckpt_fail) begin
+      cause = RSN_CKPT_FAIL;
+    end else if (busy_r && final_cmp_en_r && i_final_done && !i_final_pass) begin
+      cause = RSN_FINAL_FAIL;
+    end else if (start_wdog_exp) begin
+      cause = RSN_START_WDOG;
+    end else if (run_wdog_exp) begin
+      cause = RSN_RUN_WDOG;
+    end else if (busy_r && abort_req) begin
+      cause = RSN_ABORT;
+    end
+  end
+
+  assign reason_run = (reason_r != RSN_NONE) ? reason_r : cause;
+
+  // A run with no recorded cause can still lack its final compare
+  always_comb begin
+    if (reason_run != RSN_NONE) begin
+      reason_end = reason_run;
+    end else if (!desc_ok_r) begin
+      reason_end = RSN_DESC_INVALID;
+    end else if (!seq_ok_r) begin
+      reason_end = RSN_ABORT;
+    end else if (!final_cmp_en_r) begin
+      reason_end = RSN_NO_GOLDEN;
+    end else if (!final_ok_r) begin
+      reason_end = RSN_FINAL_FAIL;
+    end else begin
+      reason_end = RSN_NONE;
+    end
+  end
+
+  always_comb begin
+    reason_nxt = reason_r;
+    if (start_accept) begin
+      reason_nxt = RSN_NONE;
+    end else if (enter_done) begin
+      reason_nxt = reason_end;
+    end else if (busy_r) begin
+      reason_nxt = reason_run;
+    end
+  end
+
+  // The two rails are computed from opposite forms of the same conditions
+  // and kept in separate flops, so a single fault cannot show a pass.
+  assign pass_end = (reason_run == RSN_NONE) && desc_ok_r && seq_ok_r && final_ok_r;
+  assign fail_end = (reason_run != RSN_NONE) || !desc_ok_r || !seq_ok_r || !final_ok_r;
+
+  always_comb begin
+    pass_rail_nxt = pass_rail_r;
+    if (start_accept) begin
+      pass_rail_nxt = 1'b0;
+    end else if (enter_done) begin
+      pass_rail_nxt = pass_end;
+    end
+  end
+
+  always_comb begin
+    fail_rail_nxt = fail_rail_r;
+    if (start_accept) begin
+      fail_rail_nxt = 1'b1;
+    end else if (enter_done) begin
+      fail_rail_nxt = fail_end;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pass_rail_r <= 1'b0;
+      fail_rail_r <= 1'b1;
+      reason_r    <= RSN_NONE;
+    end else begin
+      pass_rail_r <= pass_rail_nxt;
+      fail_rail_r <= fail_rail_nxt;
+      reason_r    <= reason_nxt;
+    end
+  end
+
+  // completion flags of the run
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      desc_ok_r  <= 1'b0;
+      seq_ok_r   <= 1'b0;
+      final_ok_r <= 1'b0;
+    end else if (start_accept) begin
+      desc_ok_r  <= start_reg_run;
+      seq_ok_r   <= 1'b0;
+      final_ok_r <= 1'b0;
+    end else if (busy_r) begin
+      if ((state_r == KON_FENCE) && i_desc_done && !i_desc_err) begin
+        desc_ok_r <= 1'b1;
+      end
+      if ((state_r == KON_TEST) && i_seq_done && !i_seq_aborted) begin
+        seq_ok_r <= 1'b1;
+      end
+      if (final_cmp_en_r && i_final_done && i_final_pass) begin
+        final_ok_r <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Run status
+  // ==========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r         <= 1'b0;
+      done_r         <= 1'b0;
+      in_system_r    <= 1'b0;
+      reg_run_r      <= 1'b0;
+      source_r       <= SRC_PWR_GOOD;
+      ckpt_cmp_en_r  <= 1'b0;
+      final_cmp_en_r <= 1'b0;
+      run_start_r    <= 1'b0;
+      fetch_start_r  <= 1'b0;
+      refused_r      <= 1'b0;
+    end else begin
+      run_start_r   <= start_accept;
+      fetch_start_r <= start_accept && !start_reg_run;
+      refused_r     <= start_refused;
+      if (start_accept) begin
+        busy_r         <= 1'b1;
+        done_r         <= 1'b0;
+        in_system_r    <= 1'b1;
+        reg_run_r      <= start_reg_run;
+        source_r       <= start_src;
+        ckpt_cmp_en_r  <= !start_reg_run;
+        final_cmp_en_r <= !start_reg_run || i_golden_en;
+      end else if (enter_done) begin
+        busy_r      <= 1'b0;
+        done_r      <= 1'b1;
+        in_system_r <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Fence
+  // ==========================================================================
+  // Commands are ignored while the block is in reset, so the fence keeps
+  // its state through a block reset.
+  nsn_fence #(
+      .AXI_ID_W    (AXI_ID_W),
+      .AXI_ADDR_W  (AXI_ADDR_W),
+      .AXI_DATA_W  (AXI_DATA_W),
+      .MAX_OUTSTAND(MAX_OUTSTAND)
+  ) u_fence (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_axi_rst_n),
+      .i_close       (i_rst_n && fence_close),
+      .i_open        (i_rst_n && fence_open),
+      .o_ack         (fence_ack),
+      .i_part_awid   (i_part_awid),
+      .i_part_awaddr (i_part_awaddr),
+      .i_part_awlen  (i_part_awlen),
+      .i_part_awsize (i_part_awsize),
+      .i_part_awburst(i_part_awburst),
+      .i_part_awlock (i_part_awlock),
+      .i_part_awcache(i_part_awcache),
+      .i_part_awprot (i_part_awprot),
+      .i_part_awqos  (i_part_awqos),
+      .i_part_awvalid(i_part_awvalid),
+      .o_part_awready(o_part_awready),
+      .o_ic_awid     (o_ic_awid),
+      .o_ic_awaddr   (o_ic_awaddr),
+      .o_ic_awlen    (o_ic_awlen),
+      .o_ic_awsize   (o_ic_awsize),
+      .o_ic_awburst  (o_ic_awburst),
+      .o_ic_awlock   (o_ic_awlock),
+      .o_ic_awcache  (o_ic_awcache),
+      .o_ic_awprot   (o_ic_awprot),
+      .o_ic_awqos    (o_ic_awqos),
+      .o_ic_awvalid  (o_ic_awvalid),
+      .i_ic_awready  (i_ic_awready),
+      .i_part_wdata  (i_part_wdata),
+      .i_part_wstrb  (i_part_wstrb),
+      .i_part_wlast  (i_part_wlast),
+      .i_part_wvalid (i_part_wvalid),
+      .o_part_wready (o_part_wready),
+      .o_ic_wdata    (o_ic_wdata),
+      .o_ic_wstrb    (o_ic_wstrb),
+      .o_ic_wlast    (o_ic_wlast),
+      .o_ic_wvalid   (o_ic_wvalid),
+      .i_ic_wready   (i_ic_wready),
+      .i_ic_bid      (i_ic_bid),
+      .i_ic_bresp    (i_ic_bresp),
+      .i_ic_bvalid   (i_ic_bvalid),
+      .o_ic_bready   (o_ic_bready),
+      .o_part_bid    (o_part_bid),
+      .o_part_bresp  (o_part_bresp),
+      .o_part_bvalid (o_part_bvalid),
+      .i_part_bready (i_part_bready),
+      .i_part_arid   (i_part_arid),
+      .i_part_araddr (i_part_araddr),
+      .i_part_arlen  (i_part_arlen),
+      .i_part_arsize (i_part_arsize),
+      .i_part_arburst(i_part_arburst),
+      .i_part_arlock (i_part_arlock),
+      .i_part_arcache(i_part_arcache),
+      .i_part_arprot (i_part_arprot),
+      .i_part_arqos  (i_part_arqos),
+      .i_part_arvalid(i_part_arvalid),
+      .o_part_arready(o_part_arready),
+      .o_ic_arid     (o_ic_arid),
+      .o_ic_araddr   (o_ic_araddr),
+      .o_ic_arlen    (o_ic_arlen),
+      .o_ic_arsize   (o_ic_arsize),
+      .o_ic_arburst  (o_ic_arburst),
+      .o_ic_arlock   (o_ic_arlock),
+      .o_ic_arcache  (o_ic_arcache),
+      .o_ic_arprot   (o_ic_arprot),
+      .o_ic_arqos    (o_ic_arqos),
+      .o_ic_arvalid  (o_ic_arvalid),
+      .i_ic_arready  (i_ic_arready),
+      .i_ic_rid      (i_ic_rid),
+      .i_ic_rdata    (i_ic_rdata),
+      .i_ic_rresp    (i_ic_rresp),
+      .i_ic_rlast    (i_ic_rlast),
+      .i_ic_rvalid   (i_ic_rvalid),
+      .o_ic_rready   (o_ic_rready),
+      .o_part_rid    (o_part_rid),
+      .o_part_rdata  (o_part_rdata),
+      .o_part_rresp  (o_part_rresp),
+      .o_part_rlast  (o_part_rlast),
+      .o_part_rvalid (o_part_rvalid),
+      .i_part_rready (i_part_rready)
+  );
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  // Partition reset from two flops that never change in the same cycle: the
+  // fence acknowledge and test mode.
+  assign o_part_rst_n    = !(fence_ack && !test_mode_r);
+
+  assign o_fetch_start   = fetch_start_r;
+  assign o_reg_run       = reg_run_r;
+  assign o_run_active    = busy_r;
+  assign o_seq_start     = seq_start_r;
+  assign o_seq_abort     = seq_abort_r;
+  assign o_div           = div_r;
+  assign o_ckpt_cmp_en   = ckpt_cmp_en_r;
+  assign o_final_cmp_en  = final_cmp_en_r;
+  assign o_pwr_req       = pwr_req_r;
+  assign o_test_mode     = test_mode_r;
+  assign o_in_system     = in_system_r;
+  assign o_done          = done_r;
+  assign o_pass_rail     = pass_rail_r;
+  assign o_fail_rail     = fail_rail_r;
+  assign o_busy          = busy_r;
+  assign o_reason        = reason_r;
+  assign o_state         = state_r;
+  assign o_source        = source_r;
+  assign o_run_start     = run_start_r;
+  assign o_start_refused = refused_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // Verdict bound: o_done rises within START_WDOG + RUN_WDOG +
+  // part_rst_cycles + 64 cycles of the accepted start. The start phase ends
+  // by START_WDOG, the run phase by RUN_WDOG after the grant, a forced end
+  // adds at most GRACE_CYCLES and the hold adds part_rst_cycles.
+  logic [WDOG_W+1:0] run_age_r;
+  logic [WDOG_W+1:0] run_bound_r;
+  logic [WDOG_W+1:0] hold_bound;
+
+  assign hold_bound = (WDOG_W + 2)'(i_cfg.part_rst_cycles) + (WDOG_W + 2)'(64);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_age_r   <= '0;
+      run_bound_r <= '0;
+    end else if (start_accept) begin
+      run_age_r   <= '0;
+      run_bound_r <= (WDOG_W + 2)'(i_start_wdog) + (WDOG_W + 2)'(i_run_wdog);
+    end else if (busy_r) begin
+      run_age_r <= run_age_r + (WDOG_W + 2)'(1);
+    end
+  end
+
+  a_verdict_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    busy_r |-> run_age_r <= run_bound_r + hold_bound);
+
+  // dual rail
+  a_rails_differ :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_rail_r != fail_rail_r);
+
+  a_pass_only_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pass_rail_r |-> done_r && (reason_r == RSN_NONE));
+
+  a_pass_rise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(pass_rail_r) |-> $rose(done_r));
+
+  // partition reset rule
+  a_prst_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !o_part_rst_n == (fence_ack && !test_mode_r));
+
+  a_test_mode_fenced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_axi_rst_n)
+    test_mode_r |-> fence_ack && pwr_req_r || (state_r == KON_RELEASE));
+
+  // token, four-phase
+  a_token_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(pwr_req_r) |-> $past(!i_pwr_gnt));
+
+  a_test_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      test_mode_r
+  ) |-> $past(
+      i_pwr_gnt && pwr_req_r
+  ));
+
+  // run status
+  a_busy_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(busy_r && done_r));
+
+  a_busy_states :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    busy_r == (state_r inside {KON_FENCE, KON_TOKEN, KON_TEST, KON_RELEASE, KON_PRST}));
+
+  a_seq_start_in_test :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    seq_start_r |-> (state_r == KON_TEST) && test_mode_r);
+
+  a_div_not_faster :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == KON_TEST) |-> div_r >= div_prog);
+`endif
+
 endmodule

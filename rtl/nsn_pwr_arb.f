@@ -1,0 +1,2 @@
+rtl/nsn_sync.sv
+rtl/nsn_pwr_arb.sv

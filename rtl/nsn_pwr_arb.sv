@@ -1,0 +1,110 @@
+// ============================================================================
+// nsn_pwr_arb.sv : shift-power token arbiter, round robin
+// ============================================================================
+
+module nsn_pwr_arb #(
+    parameter int unsigned NUM_REQ = 6
+) (
+    input  logic               i_clk,
+    input  logic               i_rst_n,  // synchronized
+    input  logic [NUM_REQ-1:0] i_req,    // asynchronous, four-phase
+    output logic [NUM_REQ-1:0] o_gnt
+);
+
+  localparam int unsigned IDX_W = (NUM_REQ > 1) ? $clog2(NUM_REQ) : 1;
+
+  logic [NUM_REQ-1:0] req;
+  logic [NUM_REQ-1:0] gnt_r;
+  logic [NUM_REQ-1:0] gnt_nxt;
+  logic [  IDX_W-1:0] last_r;
+  logic [  IDX_W-1:0] last_nxt;
+  logic [NUM_REQ-1:0] pick;
+  logic [  IDX_W-1:0] pick_idx;
+  logic               pick_any;
+
+  // ==========================================================================
+  // Request synchronizer
+  // ==========================================================================
+  nsn_sync #(
+      .WIDTH(NUM_REQ)
+  ) u_req_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (i_req),
+      .o_q    (req)
+  );
+
+  // ==========================================================================
+  // Round-robin pick
+  // ==========================================================================
+  // The search starts after the last holder
+  always_comb begin
+    logic [IDX_W-1:0] idx;
+    pick     = '0;
+    pick_idx = last_r;
+    pick_any = 1'b0;
+    for (int unsigned k = 1; k <= NUM_REQ; k++) begin
+      if (int'(last_r) + k >= NUM_REQ) begin
+        idx = IDX_W'(int'(last_r) + k - NUM_REQ);
+      end else begin
+        idx = IDX_W'(int'(last_r) + k);
+      end
+      if (!pick_any && req[idx]) begin
+        pick_any  = 1'b1;
+        pick[idx] = 1'b1;
+        pick_idx  = idx;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Grant
+  // ==========================================================================
+  // A grant drops only after its request has dropped, and the next grant is
+  // given from the idle cycle that follows.
+  always_comb begin
+    gnt_nxt  = gnt_r;
+    last_nxt = last_r;
+    if (gnt_r != '0) begin
+      if ((gnt_r & req) == '0) begin
+        gnt_nxt = '0;
+      end
+    end else if (pick_any) begin
+      gnt_nxt  = pick;
+      last_nxt = pick_idx;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gnt_r  <= '0;
+      last_r <= IDX_W'(NUM_REQ - 1);
+    end else begin
+      gnt_r  <= gnt_nxt;
+      last_r <= last_nxt;
+    end
+  end
+
+  assign o_gnt = gnt_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  a_gnt_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(gnt_r));
+
+  a_gnt_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (gnt_nxt & ~gnt_r) != '0 |-> gnt_r == '0 && (gnt_nxt & ~req) == '0);
+
+  a_gnt_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (gnt_r & req) != '0 |=> gnt_r == $past(
+      gnt_r
+  ));
+
+  a_last_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(last_r) < NUM_REQ);
+`endif
+
+endmodule
