@@ -21,5 +21,8 @@ rtl/nsn_secded.sv
 rtl/nsn_gld_port.sv
 rtl/nsn_gld_div.sv
 rtl/nsn_gld.sv
+rtl/nsn_acc_pkg.sv
+rtl/nsn_tap.sv
+rtl/nsn_acc_cdc.sv
 rtl/nsn_acc.sv
 rtl/nsn_top.sv

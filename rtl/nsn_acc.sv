@@ -4,6 +4,7 @@
 
 module nsn_acc
   import nsn_pkg::*;
+  import nsn_acc_pkg::*;
 #(
     parameter logic [      31:0] IDCODE         = 32'h1A5B_1001,
     parameter logic [WDOG_W-1:0] START_WDOG_RST = 32'd4_000_000,
@@ -29,13 +30,10 @@ module nsn_acc
     output logic                        o_pready,
     output logic                        o_pslverr,
     // JTAG
-    // The TAP is not built yet, so its inputs are left unread
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                        i_tck,
     input  logic                        i_trst_n,
     input  logic                        i_tms,
     input  logic                        i_tdi,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                        o_tdo,
     output logic                        o_tdo_en,
     // configuration record
@@ -61,10 +59,7 @@ module nsn_acc
     input  reason_e                     i_reason,
     input  logic       [           2:0] i_state,
     input  start_src_e                  i_source,
-    // The partition lockout is decided by the TAP, which is not built yet
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                        i_in_system,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                        i_run_start,
     input  logic       [     PAT_W-1:0] i_pat_done,
     // results from nsn_misr
@@ -118,6 +113,12 @@ module nsn_acc
   localparam int unsigned CTRL_START = 0;
   localparam int unsigned CTRL_ABORT = 1;
   localparam int unsigned CTRL_CFG_SRC = 2;
+  localparam int unsigned CTRL_COMP_ENTER = 3;
+  localparam int unsigned CTRL_COMP_EXIT = 4;
+
+  // STATUS fields owned by this block
+  localparam int unsigned STATUS_LOCKOUT = 12;
+  localparam int unsigned STATUS_COMP_ACTIVE = 15;
 
   // IRQ_STATUS fields
   localparam int unsigned IRQ_W = 3;
@@ -145,20 +146,117 @@ module nsn_acc
   endfunction
 
   // ==========================================================================
+  // APB access phases
+  // ==========================================================================
+  logic active_r;
+  logic access;
+  logic wr_access;
+  logic rd_first;
+  logic rd_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r <= 1'b0;
+    end else begin
+      active_r <= 1'b1;
+    end
+  end
+
+  assign access    = active_r && i_rst_n && i_psel && i_penable;
+  assign wr_access = access && i_pwrite;
+  assign rd_first  = access && !i_pwrite && !rd_wait_r;
+
+  // ==========================================================================
+  // TAP and crossing
+  // ==========================================================================
+  logic     tap_req;
+  tap_op_t  tap_req_op;
+  logic     tap_tlr;
+  logic     tap_ack;
+  logic     tap_clk_rst;
+  tap_rsp_t tap_rsp_held;
+  logic     tap_rst;
+  logic     op_vld;
+  tap_op_t  op;
+  logic     tap_exec;
+  logic     tap_rsp_vld_r;
+  tap_rsp_t tap_rsp;
+
+  nsn_tap #(
+      .IDCODE(IDCODE)
+  ) u_tap (
+      .i_tck    (i_tck),
+      .i_trst_n (i_trst_n),
+      .i_tms    (i_tms),
+      .i_tdi    (i_tdi),
+      .o_tdo    (o_tdo),
+      .o_tdo_en (o_tdo_en),
+      .o_req    (tap_req),
+      .o_op     (tap_req_op),
+      .o_tlr    (tap_tlr),
+      .i_ack    (tap_ack),
+      .i_clk_rst(tap_clk_rst),
+      .i_rsp    (tap_rsp_held)
+  );
+
+  nsn_acc_cdc u_cdc (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_trst_n (i_trst_n),
+      .i_tlr    (tap_tlr),
+      .i_req    (tap_req),
+      .i_op     (tap_req_op),
+      .o_ack    (tap_ack),
+      .o_clk_rst(tap_clk_rst),
+      .o_rsp    (tap_rsp_held),
+      .o_tap_rst(tap_rst),
+      .o_op_vld (op_vld),
+      .o_op     (op),
+      .i_op_take(tap_exec),
+      .i_rsp_vld(tap_rsp_vld_r),
+      .i_rsp    (tap_rsp)
+  );
+
+  // ==========================================================================
+  // Arbiter
+  // ==========================================================================
+  // APB uses the bank in the first cycle of its access phase. A TAP access
+  // takes the bank in any other cycle, so it waits at most one cycle.
+  logic                  apb_bank;
+  logic [APB_ADDR_W-1:0] addr;
+  logic [APB_DATA_W-1:0] wdata;
+  logic [           3:0] strb;
+
+  assign apb_bank = wr_access || rd_first;
+  assign tap_exec = op_vld && !apb_bank;
+
+  always_comb begin
+    if (tap_exec) begin
+      addr  = {op.addr, 2'b00};
+      wdata = op.data;
+      strb  = '1;
+    end else begin
+      addr  = {i_paddr[APB_ADDR_W-1:2], 2'b00};
+      wdata = i_pwdata;
+      strb  = i_pstrb;
+    end
+  end
+
+  // ==========================================================================
   // Address decode
   // ==========================================================================
-  logic [APB_ADDR_W-1:0] addr;
-  logic                  hit_cfg;
-  logic                  hit_buf;
-  logic                  hit_fixed;
-  logic                  mapped;
-  logic                  config_reg;
-  logic [ CFG_IDX_W-1:0] cfg_idx;
+  logic                 hit_cfg;
+  logic                 hit_buf;
+  logic                 hit_fixed;
+  logic                 hit_ctrl;
+  logic                 mapped;
+  logic                 config_reg;
+  logic [CFG_IDX_W-1:0] cfg_idx;
 
-  assign addr    = {i_paddr[APB_ADDR_W-1:2], 2'b00};
-  assign cfg_idx = addr[CFG_IDX_W+1:2];
-  assign hit_cfg = (addr[APB_ADDR_W-1:6] == PAGE_CFG) && (cfg_idx != '0);
-  assign hit_buf = (addr[APB_ADDR_W-1:8] == PAGE_BUF);
+  assign cfg_idx  = addr[CFG_IDX_W+1:2];
+  assign hit_cfg  = (addr[APB_ADDR_W-1:6] == PAGE_CFG) && (cfg_idx != '0);
+  assign hit_buf  = (addr[APB_ADDR_W-1:8] == PAGE_BUF);
+  assign hit_ctrl = (addr == ADDR_CTRL);
 
   always_comb begin
     unique case (addr)
@@ -185,34 +283,56 @@ module nsn_acc
   end
 
   // ==========================================================================
-  // Access phases
+  // Ownership and write checks
   // ==========================================================================
-  logic active_r;
-  logic access;
-  logic wr_access;
-  logic rd_first;
-  logic rd_wait_r;
+  logic reg_start_r;
+  logic tap_start_r;
+  logic session_r;
+  logic session_tap_r;
+  logic run_busy;
+  logic foreign_run;
+  logic tap_run;
   logic start_req;
   logic abort_req;
+  logic enter_req;
+  logic exit_req;
+  logic ctrl_err;
   logic wr_err;
+  logic apb_wr_ok;
+  logic tap_reg;
+  logic tap_ate;
+  logic tap_misr;
+  logic tap_locked;
+  logic tap_wr_err;
+  logic tap_wr_ok;
   logic wr_ok;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      active_r <= 1'b0;
-    end else begin
-      active_r <= 1'b1;
-    end
-  end
+  // A start in flight counts as busy until the key-on manager reports it
+  assign run_busy = i_busy || reg_start_r || tap_start_r;
 
-  assign access    = active_r && i_rst_n && i_psel && i_penable;
-  assign wr_access = access && i_pwrite;
-  assign rd_first  = access && !i_pwrite && !rd_wait_r;
+  // An in-system run is any run the TAP did not start
+  assign tap_run = i_busy && (i_source == SRC_TAP);
+  assign foreign_run = (i_in_system && (i_source != SRC_TAP)) || reg_start_r;
 
-  assign start_req = (addr == ADDR_CTRL) && i_pstrb[0] && i_pwdata[CTRL_START];
-  assign abort_req = (addr == ADDR_CTRL) && i_pstrb[0] && i_pwdata[CTRL_ABORT];
-  assign wr_err    = !mapped || (config_reg && i_busy) || (start_req && !abort_req && i_busy);
-  assign wr_ok     = wr_access && !wr_err;
+  assign start_req = hit_ctrl && strb[0] && wdata[CTRL_START];
+  assign abort_req = hit_ctrl && strb[0] && wdata[CTRL_ABORT];
+  assign enter_req = hit_ctrl && strb[0] && wdata[CTRL_COMP_ENTER];
+  assign exit_req = hit_ctrl && strb[0] && wdata[CTRL_COMP_EXIT];
+
+  assign ctrl_err = (start_req && !abort_req && (run_busy || session_tap_r)) ||
+      ((enter_req || exit_req) && (run_busy || session_tap_r || (enter_req && exit_req)));
+  assign wr_err = !mapped || (config_reg && run_busy) || ctrl_err;
+  assign apb_wr_ok = wr_access && !wr_err;
+
+  // The TAP controls runs through ATE_CTRL only, so it may not write CTRL
+  assign tap_reg = tap_exec && (op.kind == OP_REG);
+  assign tap_ate = tap_exec && (op.kind == OP_ATE);
+  assign tap_misr = tap_exec && (op.kind == OP_MISR);
+  assign tap_locked = (tap_reg || tap_ate) && foreign_run;
+  assign tap_wr_err = wr_err || hit_ctrl || tap_locked;
+  assign tap_wr_ok = tap_reg && op.write && !tap_wr_err;
+
+  assign wr_ok = apb_wr_ok || tap_wr_ok;
 
   // ==========================================================================
   // Configuration record
@@ -230,7 +350,7 @@ module nsn_acc
       cfg_read_words[n] = cfg_words[n];
       cfg_words_new[n] = cfg_words[n];
       if (cfg_idx == CFG_IDX_W'(n)) begin
-        cfg_words_new[n] = merge_bytes(cfg_words[n], i_pwdata, i_pstrb);
+        cfg_words_new[n] = merge_bytes(cfg_words[n], wdata, strb);
       end
     end
   end
@@ -245,7 +365,15 @@ module nsn_acc
     end
   end
 
-  assign o_cfg = cfg_r;
+  // A compression session forces compression, and with it the 50 percent
+  // budget, over whatever the record holds. CFG2 reads the record.
+  always_comb begin
+    o_cfg = cfg_r;
+    if (session_r) begin
+      o_cfg.comp_mode = 1'b1;
+      o_cfg.budget    = BUDGET_50;
+    end
+  end
 
   // ==========================================================================
   // Run registers
@@ -265,15 +393,15 @@ module nsn_acc
       golden_en_r  <= 1'b0;
     end else if (wr_ok) begin
       unique case (addr)
-        ADDR_START_WDOG: start_wdog_r <= merge_bytes(start_wdog_r, i_pwdata, i_pstrb);
-        ADDR_RUN_WDOG:   run_wdog_r <= merge_bytes(run_wdog_r, i_pwdata, i_pstrb);
-        ADDR_SEED_LO:    seed_r[31:0] <= merge_bytes(seed_r[31:0], i_pwdata, i_pstrb);
-        ADDR_SEED_HI:    seed_r[63:32] <= merge_bytes(seed_r[63:32], i_pwdata, i_pstrb);
-        ADDR_GOLDEN_LO:  golden_r[31:0] <= merge_bytes(golden_r[31:0], i_pwdata, i_pstrb);
-        ADDR_GOLDEN_HI:  golden_r[63:32] <= merge_bytes(golden_r[63:32], i_pwdata, i_pstrb);
+        ADDR_START_WDOG: start_wdog_r <= merge_bytes(start_wdog_r, wdata, strb);
+        ADDR_RUN_WDOG:   run_wdog_r <= merge_bytes(run_wdog_r, wdata, strb);
+        ADDR_SEED_LO:    seed_r[31:0] <= merge_bytes(seed_r[31:0], wdata, strb);
+        ADDR_SEED_HI:    seed_r[63:32] <= merge_bytes(seed_r[63:32], wdata, strb);
+        ADDR_GOLDEN_LO:  golden_r[31:0] <= merge_bytes(golden_r[31:0], wdata, strb);
+        ADDR_GOLDEN_HI:  golden_r[63:32] <= merge_bytes(golden_r[63:32], wdata, strb);
         ADDR_GOLDEN_EN: begin
-          if (i_pstrb[0]) begin
-            golden_en_r <= i_pwdata[0];
+          if (strb[0]) begin
+            golden_en_r <= wdata[0];
           end
         end
         default: begin
@@ -291,9 +419,15 @@ module nsn_acc
   // ==========================================================================
   // Run control
   // ==========================================================================
-  logic reg_start_r;
   logic reg_cfg_src_r;
   logic reg_abort_r;
+  logic ate_start;
+  logic ate_abort;
+  logic ate_enter;
+  logic ate_exit;
+  logic ate_err;
+  logic ate_ok;
+  logic tap_abort_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -301,17 +435,84 @@ module nsn_acc
       reg_cfg_src_r <= 1'b0;
       reg_abort_r   <= 1'b0;
     end else begin
-      reg_start_r <= wr_ok && start_req && !abort_req;
-      reg_abort_r <= wr_ok && abort_req;
-      if (wr_ok && start_req && !abort_req) begin
-        reg_cfg_src_r <= i_pwdata[CTRL_CFG_SRC];
+      reg_start_r <= apb_wr_ok && start_req && !abort_req;
+      reg_abort_r <= apb_wr_ok && abort_req;
+      if (apb_wr_ok && start_req && !abort_req) begin
+        reg_cfg_src_r <= wdata[CTRL_CFG_SRC];
       end
     end
   end
 
-  assign o_reg_start   = reg_start_r;
+  assign o_reg_start = reg_start_r;
   assign o_reg_cfg_src = reg_cfg_src_r;
-  assign o_reg_abort   = reg_abort_r;
+  assign o_reg_abort = reg_abort_r;
+
+  // ATE_CTRL commands are refused as a whole
+  assign ate_start = op.data[ATE_START];
+  assign ate_abort = op.data[ATE_ABORT];
+  assign ate_enter = op.data[ATE_COMP_ENTER];
+  assign ate_exit = op.data[ATE_COMP_EXIT];
+
+  assign ate_err = foreign_run || (ate_start && !ate_abort && run_busy) ||
+      ((ate_enter || ate_exit) && (run_busy || (session_r && !session_tap_r) ||
+      (ate_enter && ate_exit)));
+  assign ate_ok = tap_ate && !ate_err;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tap_start_r <= 1'b0;
+      tap_abort_r <= 1'b0;
+    end else begin
+      tap_start_r <= ate_ok && ate_start && !ate_abort;
+      tap_abort_r <= ate_ok && ate_abort;
+    end
+  end
+
+  // The TAP aborts only a run it started. Its reset is a level, held until
+  // the run has ended.
+  assign o_tap_start = tap_start_r;
+  assign o_tap_abort = tap_run && (tap_abort_r || tap_rst);
+
+  // ==========================================================================
+  // Compression session
+  // ==========================================================================
+  logic apb_enter;
+  logic apb_exit;
+  logic tap_enter;
+  logic tap_exit;
+  logic session_drop_r;
+  logic session_drop;
+
+  assign apb_enter = apb_wr_ok && enter_req;
+  assign apb_exit = apb_wr_ok && exit_req;
+  assign tap_enter = ate_ok && ate_enter;
+  assign tap_exit = ate_ok && ate_exit;
+
+  // A session of the TAP ends on its reset, but only between runs, so the
+  // record never changes under a run.
+  assign session_drop = session_drop_r && !run_busy;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      session_r      <= 1'b0;
+      session_tap_r  <= 1'b0;
+      session_drop_r <= 1'b0;
+    end else begin
+      if (apb_enter || tap_enter) begin
+        session_r     <= 1'b1;
+        session_tap_r <= tap_enter;
+      end else if (apb_exit || tap_exit || session_drop) begin
+        session_r     <= 1'b0;
+        session_tap_r <= 1'b0;
+      end
+
+      if (tap_enter || tap_exit || session_drop || !session_tap_r) begin
+        session_drop_r <= 1'b0;
+      end else if (tap_rst) begin
+        session_drop_r <= 1'b1;
+      end
+    end
+  end
 
   // ==========================================================================
   // Status and interrupts
@@ -328,10 +529,10 @@ module nsn_acc
     irq_set              = '0;
     irq_set[IRQ_DONE]    = i_done && !done_d_r;
     irq_set[IRQ_SEC]     = i_sec_event;
-    irq_set[IRQ_LOCKOUT] = 1'b0;
+    irq_set[IRQ_LOCKOUT] = tap_locked;
     irq_clear            = '0;
-    if (wr_ok && (addr == ADDR_IRQ_STATUS) && i_pstrb[0]) begin
-      irq_clear = i_pwdata[IRQ_W-1:0];
+    if (wr_ok && (addr == ADDR_IRQ_STATUS) && strb[0]) begin
+      irq_clear = wdata[IRQ_W-1:0];
     end
   end
 
@@ -346,8 +547,8 @@ module nsn_acc
       done_d_r <= i_done;
       // A new event wins over a clear in the same cycle
       irq_status_r <= (irq_status_r & ~irq_clear) | irq_set;
-      if (wr_ok && (addr == ADDR_IRQ_ENABLE) && i_pstrb[0]) begin
-        irq_enable_r <= i_pwdata[IRQ_W-1:0];
+      if (wr_ok && (addr == ADDR_IRQ_ENABLE) && strb[0]) begin
+        irq_enable_r <= wdata[IRQ_W-1:0];
       end
       if (i_run_start) begin
         sec_seen_r <= 1'b0;
@@ -372,17 +573,17 @@ module nsn_acc
   logic                  rd_buf_hi_r;
 
   always_comb begin
-    status_word        = '0;
-    status_word[0]     = i_busy;
-    status_word[1]     = i_done;
-    status_word[2]     = i_pass;
-    status_word[7:4]   = i_reason;
-    status_word[10:8]  = i_state;
-    status_word[12]    = 1'b0;
-    status_word[13]    = sec_seen_r;
-    status_word[14]    = ded_seen_r;
-    status_word[15]    = 1'b0;
-    status_word[17:16] = i_source;
+    status_word                     = '0;
+    status_word[0]                  = i_busy;
+    status_word[1]                  = i_done;
+    status_word[2]                  = i_pass;
+    status_word[7:4]                = i_reason;
+    status_word[10:8]               = i_state;
+    status_word[STATUS_LOCKOUT]     = irq_status_r[IRQ_LOCKOUT];
+    status_word[13]                 = sec_seen_r;
+    status_word[14]                 = ded_seen_r;
+    status_word[STATUS_COMP_ACTIVE] = session_r;
+    status_word[17:16]              = i_source;
   end
 
   always_comb begin
@@ -449,16 +650,64 @@ module nsn_acc
     end
   end
 
-  assign o_pready    = access && (i_pwrite || rd_wait_r);
-  assign o_pslverr   = o_pready && (i_pwrite ? wr_err : rd_err_r);
+  assign o_pready  = access && (i_pwrite || rd_wait_r);
+  assign o_pslverr = o_pready && (i_pwrite ? wr_err : rd_err_r);
 
   // ==========================================================================
-  // TAP
+  // TAP response
   // ==========================================================================
-  assign o_tdo       = 1'b0;
-  assign o_tdo_en    = 1'b0;
-  assign o_tap_start = 1'b0;
-  assign o_tap_abort = 1'b0;
+  // Formed in the cycle after the access, when a buffer entry has been read
+  tap_rsp_t                    tap_rsp_r;
+  logic                        tap_rsp_buf_r;
+  logic                        tap_rsp_hi_r;
+  logic     [ATE_STATUS_W-1:0] ate_status;
+
+  always_comb begin
+    ate_status                 = '0;
+    ate_status[ATE_ST_BUSY]    = i_busy;
+    ate_status[ATE_ST_DONE]    = i_done;
+    ate_status[ATE_ST_PASS]    = i_pass;
+    ate_status[ATE_ST_SESSION] = session_r;
+    ate_status[ATE_ST_TAP_RUN] = tap_run;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tap_rsp_vld_r <= 1'b0;
+    end else begin
+      tap_rsp_vld_r <= tap_exec;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (tap_exec) begin
+      tap_rsp_r.lockout <= tap_locked;
+      tap_rsp_buf_r     <= tap_reg && !op.write && hit_buf && !tap_locked;
+      tap_rsp_hi_r      <= addr[2];
+      tap_rsp_r.data    <= '0;
+      if (tap_locked) begin
+        tap_rsp_r.error <= 1'b1;
+      end else if (tap_ate) begin
+        tap_rsp_r.error                  <= ate_err;
+        tap_rsp_r.data[ATE_STATUS_W-1:0] <= ate_status;
+      end else if (tap_misr) begin
+        tap_rsp_r.error <= 1'b0;
+        tap_rsp_r.data  <= i_sig;
+      end else if (op.write) begin
+        tap_rsp_r.error <= tap_wr_err;
+      end else begin
+        tap_rsp_r.error                <= !mapped;
+        tap_rsp_r.data[APB_DATA_W-1:0] <= rd_value;
+      end
+    end
+  end
+
+  always_comb begin
+    tap_rsp = tap_rsp_r;
+    if (tap_rsp_buf_r) begin
+      tap_rsp.data[APB_DATA_W-1:0] = tap_rsp_hi_r ? i_buf_rdata[63:32] : i_buf_rdata[31:0];
+    end
+  end
 
   // ==========================================================================
   // Assertions
@@ -488,6 +737,32 @@ module nsn_acc
 
   a_start_abort_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_reg_start && o_reg_abort));
+
+  a_tap_start_abort_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_tap_start && o_tap_abort))
+  else $error("nsn_acc: TAP start and abort together");
+
+  a_arbiter_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(tap_exec && apb_bank))
+  else $error("nsn_acc: APB and TAP on the bank in one cycle");
+
+  a_tap_waits_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    op_vld && !tap_exec |=> tap_exec || !op_vld)
+  else $error("nsn_acc: TAP access waited more than one cycle");
+
+  a_locked_does_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tap_locked |-> !wr_ok && !ate_ok)
+  else $error("nsn_acc: a locked-out TAP access took effect");
+
+  a_tap_no_ctrl :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tap_exec |=> !o_reg_start && !o_reg_abort)
+  else $error("nsn_acc: TAP access drove the APB run control");
+
+  a_session_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) session_tap_r |-> session_r)
+  else $error("nsn_acc: TAP session flag without a session");
 `endif
 
 endmodule

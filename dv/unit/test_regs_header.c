@@ -206,13 +206,17 @@ struct table {
 
 static void append(char *cell, const char *text)
 {
+  size_t used = strlen(cell);
+  int    written;
+
   if (text[0] == '\0') {
     return;
   }
-  if (cell[0] != '\0') {
-    strncat(cell, " ", MAX_TEXT - strlen(cell) - 1);
+  written = snprintf(cell + used, MAX_TEXT - used, "%s%s", used ? " " : "", text);
+  if (written < 0 || (size_t)written >= MAX_TEXT - used) {
+    fprintf(stderr, "FAIL table cell longer than %d characters\n", MAX_TEXT - 1);
+    exit(1);
   }
-  strncat(cell, text, MAX_TEXT - strlen(cell) - 1);
 }
 
 /* First simple table after line 'from'; returns 0 when none is found */
