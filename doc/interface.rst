@@ -375,8 +375,22 @@ start of each pattern the ring is cleared, then, when comp_mask_en is set,
 two mask-code advances take place, then comp_init_adv initialization
 advances (a value of 0 is taken as 8) step the ring with injection and
 without loading channels, and then the L stimulus advances follow as in
-LBIST mode. o_tester_strobe is high in every cycle in which the pin
-registers of the tester inputs take a value that is injected.
+LBIST mode. o_tester_strobe is high in the cycle before every ring step
+that injects. The tester drives i_tester_si in that cycle, the pin register
+takes the value on the edge that ends it, and the ring step that follows
+injects it.
+
+The initialization advances are spaced one shift period apart, because the
+tester supplies one value per shift period. The compression window, from
+the last shift edge of one pattern to the first of the next, is listed
+below for the default window settings.
+
+================================= ======= ======= =======
+Initialization advances            N = 2   N = 4   N = 8
+================================= ======= ======= =======
+8, no mask code                    20      38      74
+10, with the two mask-code steps   24      46      90
+================================= ======= ======= =======
 
 7 Response
 ==========
@@ -389,7 +403,10 @@ when its bit is set in the mask in force, the OR of the static mask and the
 active per-pattern mask. The space compactor then forms
 ``d[i] = s[i] ^ s[i + 64]`` for i = 0 to 63. The per-pattern mask for the
 unload of pattern p is the most recent mask record whose pattern index is at
-most p, or zero if there is none.
+most p, or zero if there is none. At the start of each unload the sequencer
+waits until the next mask record is complete at the head of its FIFO or all
+mask_count records have been taken, so a late OTP read can delay a pattern
+but never changes the mask in force.
 
 7.2 MISR
 --------
@@ -440,7 +457,7 @@ A run starts on the first of these events while no run is in progress:
   the block alone with i_pwr_good high therefore starts nothing.
 * a rising i_sm_start (OTP run);
 * a write of CTRL.START (OTP or register run, by CTRL.CFG_SRC);
-* the TAP's start (section 11).
+* the TAP start (section 13).
 
 A start event during a run is ignored; an APB start during a run is refused
 with PSLVERR.
@@ -691,7 +708,12 @@ PAT_DONE) clear at the start of each run.
 12.3 Requests that meet
 -----------------------
 
-The outcome when requests meet on one resource is listed below.
+APB and TAP register accesses pass one arbiter in front of the register
+bank. APB takes the bank in the first cycle of its access phase, and a TAP
+access pending in that cycle is performed in the next one, so a TAP access
+waits at most one cycle. The outcome when requests meet on one resource is
+listed below. A row naming an APB and a TAP request applies when the TAP
+access is pending in the first cycle of the APB access phase.
 
 =================================== ==========================================
 Requests                            Outcome
@@ -700,17 +722,161 @@ CTRL.START and CTRL.ABORT together  abort wins, no run starts
 APB start and i_sm_start same cycle APB start is taken, the other is ignored
 Start event during a run            ignored (APB: PSLVERR)
 Abort with no run                   ignored
-APB and TAP access same cycle       APB first, TAP next cycle (section 13)
 Descriptor load and CFG write       CFG write refused, run is busy
+APB and TAP write one register      both are performed, APB first, so the
+                                    TAP value remains
+APB write, TAP read of it           the TAP reads the value APB wrote
+APB read, TAP write of it           APB reads the old value, then the TAP
+                                    value is written
+CTRL.START and ATE_CTRL start       the APB run starts, the ATE_CTRL command
+                                    is refused as a lockout (section 13.4)
+CTRL.START and ATE_CTRL abort       the APB run starts, the ATE_CTRL command
+                                    is refused as a lockout
+CTRL.ABORT and ATE_CTRL start       the abort acts first. A run in progress
+                                    ends and the start is refused with error,
+                                    with no run the TAP run starts
+CTRL.COMP_ENTER and ATE_CTRL entry  the APB session is entered, the ATE_CTRL
+                                    command is refused with error
+LOCKOUT clear and a lockout         the new event wins, LOCKOUT stays set
+REG_ACCESS write to CTRL            refused with error, runs are controlled
+                                    through ATE_CTRL
 =================================== ==========================================
 
 13 TAP
 ======
 
-The TAP is an IEEE 1149.1 controller with a 4-bit instruction register and
-no boundary register. Instructions: 0x1 IDCODE, 0xF BYPASS, 0x8 REG_ACCESS,
-0x9 ATE_CTRL, 0xA MISR_READ. While an in-system run holds the partition,
-REG_ACCESS and ATE_CTRL are refused and STATUS.LOCKOUT is set; IDCODE and
-BYPASS keep working. Two Run-Test/Idle cycles are required between the
-Update-DR of a register access and the Capture-DR that reads its result.
-The data-register formats are given with the TAP implementation.
+The TAP is an IEEE 1149.1 controller clocked by TCK, with a 4-bit
+instruction register and no boundary register. TRST* resets the controller
+asynchronously, and five TCK cycles with TMS high reach Test-Logic-Reset
+from any state. Test-Logic-Reset selects IDCODE. The instruction register
+captures 4'b0101. Data registers shift least significant bit first, and TDO
+changes on the falling edge of TCK.
+
+13.1 Instructions
+-----------------
+
+The instructions are listed below. Every other code selects BYPASS.
+
+====== ========== ====== =====================================================
+Code   Name       Length Register
+====== ========== ====== =====================================================
+0x1    IDCODE     32     IDCODE parameter
+0xF    BYPASS     1      captures 0
+0x8    REG_ACCESS 43     register-bank access (section 13.2)
+0x9    ATE_CTRL   8      run and session control (section 13.3)
+0xA    MISR_READ  65     current signature (section 13.2)
+====== ========== ====== =====================================================
+
+13.2 Data registers
+-------------------
+
+REG_ACCESS, ATE_CTRL and MISR_READ reach the i_clk side through a
+four-phase request and acknowledge. An access is issued at Update-DR when
+Shift-DR has been passed since Capture-DR. MISR_READ is also issued at the
+Update-IR that loads it. At Capture-DR each register captures the result of
+the last access of its own instruction. At least two Run-Test/Idle cycles
+must lie between the Update-DR (or Update-IR) that issues an access and the
+Capture-DR that reads its result. The DONE bit of the result is 1 only when
+the access has completed. It is 0 when the access is still in flight, when
+it was issued while the previous one had not finished (it is then dropped),
+and when a reset cut it. The data bits read 0 while DONE is 0.
+
+The register layouts are listed below. Bits not listed shift in as don't
+care and capture 0.
+
+=========== ======= =========== ===============================================
+Register    Bits    Field       Meaning
+=========== ======= =========== ===============================================
+REG_ACCESS  31:0    DATA        in: write data; out: read data
+REG_ACCESS  41:32   ADDR        in: word address, byte address bits 11:2
+REG_ACCESS  42      WRITE       in: 1 write, 0 read
+REG_ACCESS  32      DONE        out: the last access completed
+REG_ACCESS  33      ERROR       out: unmapped address, configuration write
+                                while busy, CTRL write, or lockout
+REG_ACCESS  34      LOCKOUT     out: refused by the lockout
+ATE_CTRL    0       START       in: start an OTP run
+ATE_CTRL    1       ABORT       in: abort the TAP's run, wins over START
+ATE_CTRL    2       COMP_ENTER  in: enter a compression session
+ATE_CTRL    3       COMP_EXIT   in: end the compression session
+ATE_CTRL    0       DONE        out: the last command completed
+ATE_CTRL    1       ERROR       out: the command was refused, nothing done
+ATE_CTRL    2       LOCKOUT     out: refused by the lockout
+ATE_CTRL    3       BUSY        out: STATUS.BUSY when the command ran
+ATE_CTRL    4       RUN_DONE    out: STATUS.DONE when the command ran
+ATE_CTRL    5       PASS        out: STATUS.PASS when the command ran
+ATE_CTRL    6       SESSION     out: STATUS.COMP_ACTIVE when the command ran
+ATE_CTRL    7       TAP_RUN     out: a run started by the TAP is in progress
+MISR_READ   63:0    MISR        out: the signature when the access ran
+MISR_READ   64      DONE        out: the last access completed
+=========== ======= =========== ===============================================
+
+REG_ACCESS writes all four bytes. A command of all zeros in ATE_CTRL does
+nothing and reads the current status.
+
+13.3 Run and session control
+----------------------------
+
+An ATE_CTRL start requests an OTP run, which is owned by the TAP and reads
+SOURCE = 3 in STATUS. An ATE_CTRL abort acts on a run owned by the TAP and
+is ignored otherwise. A compression session forces comp_mode, and with it
+the 50 percent budget, for every run until it ends. CFG2 keeps the written
+value. STATUS.COMP_ACTIVE is set during a session. A session is entered and
+ended through ATE_CTRL or through CTRL.COMP_ENTER and CTRL.COMP_EXIT, and
+belongs to the side that entered it.
+
+A refused command does nothing, and the refusals are listed below. APB
+refusals answer PSLVERR and ATE_CTRL refusals set ERROR.
+
+================================= ============================================
+Request                           Refused when
+================================= ============================================
+APB CTRL.START                    a run is in progress or starting, or a
+                                  session of the TAP is active
+APB CTRL.COMP_ENTER or COMP_EXIT  a run is in progress or starting, a session
+                                  of the TAP is active, or both bits are set
+ATE_CTRL START without ABORT      a run is in progress or starting
+ATE_CTRL COMP_ENTER or COMP_EXIT  a run is in progress or starting, an APB
+                                  session is active, or both bits are set
+REG_ACCESS or ATE_CTRL            lockout (section 13.4)
+================================= ============================================
+
+13.4 Lockout
+------------
+
+An in-system run is a run not started by the TAP, from the fence request
+until the partition reset is released (``in_system`` of the key-on
+manager), and an APB start accepted but not yet reported busy. While an
+in-system run holds the partition, REG_ACCESS and ATE_CTRL accesses
+complete with ERROR and LOCKOUT set and do nothing. Each refused access
+sets IRQ_STATUS.LOCKOUT, which raises the interrupt when enabled.
+STATUS.LOCKOUT reads the same bit, so it stays set until IRQ_STATUS.LOCKOUT
+is written with 1. IDCODE, BYPASS and MISR_READ keep working.
+
+13.5 Resets
+-----------
+
+The i_clk side acts only on a request that it has seen low since its own
+reset, so a request left high across a reset of i_clk is never performed.
+Each side receives the other side's reset as a synchronized level. The
+effect of each reset on a TAP access is listed below.
+
+=============== ===============================================================
+Reset           Effect
+=============== ===============================================================
+i_rst_n         An access not yet performed is dropped and reads DONE = 0. The
+                TCK side sees the reset and drops its request, and the next
+                access is accepted once the i_clk side has seen the request
+                low.
+TRST*           The controller and its request reset at once, also with
+                TCK stopped, and IDCODE is selected at the first TCK edge.
+                An access issued before TRST* may still be performed whole,
+                one not yet issued is not.
+                TRST* is synchronized into i_clk from the pin and aborts a run
+                owned by the TAP.
+TLR             As TRST*, once Test-Logic-Reset is reached. The state is
+                synchronized into i_clk and aborts a run owned by the TAP
+                for as long as it lasts, also with TCK stopped.
+=============== ===============================================================
+
+Either TAP reset also ends a session of the TAP, once no run is in progress
+or starting.
