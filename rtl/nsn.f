@@ -5,6 +5,7 @@ rtl/nsn_rst_sync.sv
 rtl/nsn_clkgate.sv
 rtl/nsn_ram.sv
 rtl/nsn_prpg.sv
+rtl/nsn_psh_cap.sv
 rtl/nsn_psh.sv
 rtl/nsn_cmp.sv
 rtl/nsn_misr.sv
