@@ -1,0 +1,139 @@
+# ============================================================================
+# synth.tcl : gatesyn script for nsn_top at the slow corner
+# ============================================================================
+#
+# Usage: gatesyn tools/synth.tcl ROOT OUT_DIR THREADS FILE_LIST
+
+lassign $argv root out threads file_list
+
+if {![info exists env(FLOW_HOME)] || $env(FLOW_HOME) eq ""} {
+  error "synth.tcl: FLOW_HOME is not set, it must point at the ORFS flow"
+}
+set lib_dir $env(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+# ============================================================================
+# Libraries
+# ============================================================================
+# Slow corner (SS), regular threshold
+set libs [list \
+  $lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  $lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib]
+foreach lib $libs {
+  if {![file readable $lib]} {
+    error "synth.tcl: missing library $lib"
+  }
+}
+
+# The platform's list without ICG*, because the capture-clock wrapper
+# places ICGx1_ASAP7_75t_R on purpose. Barred, it would stay in the netlist
+# but be reported as a barred cell.
+set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF*}
+read_liberty -dont_use $dont_use {*}$libs
+
+# ============================================================================
+# Sources
+# ============================================================================
+set files {}
+set list [open $file_list r]
+foreach line [split [read $list] "\n"] {
+  set line [string trim $line]
+  if {$line ne "" && [string index $line 0] ne "#"} {
+    lappend files $root/$line
+  }
+}
+close $list
+
+read_rtl -top nsn_top -ignore_assertions {*}$files
+set_reset_inputs {i_rst_n i_axi_rst_n i_trst_n}
+
+# ============================================================================
+# Settings
+# ============================================================================
+# Stored values keep the polarity of the RTL, for the equivalence check
+set_design_rules -same_polarity -no_loops
+
+# Units stay grouped for the area report, logic is optimised across them
+set_keep_hierarchy -all -across
+
+set_thread_count $threads
+
+read_sdc $root/syn/nsn_top.sdc
+
+# Every capture clock leaves through its hand-placed clock gate
+set gates [get_cells -hierarchical *u_icg]
+set domains [llength [get_ports o_cut_clk*]]
+if {[llength $gates] != $domains} {
+  error "synth.tcl: [llength $gates] clock gates found for $domains domains"
+}
+set_dont_touch $gates
+
+# ============================================================================
+# Build
+# ============================================================================
+synthesize -removed $out/removed.tsv
+
+set mapped 0
+foreach cell [get_cells -hierarchical *u_icg] {
+  if {[get_property $cell ref_name] eq "ICGx1_ASAP7_75t_R"} {
+    incr mapped
+  }
+}
+if {$mapped != $domains} {
+  error "synth.tcl: $mapped of $domains clock gates left in the netlist"
+}
+
+# ============================================================================
+# Reports and netlist
+# ============================================================================
+report_results > $out/results.rpt
+report_cell_usage > $out/area_by_unit.rpt
+report_cell_usage -flat > $out/cells.rpt
+report_worst_slack -max -digits 1 > $out/worst_slack.rpt
+report_checks -path_count 10 -digits 1 > $out/paths.rpt
+report_checks -path_count 10 -format end -digits 1 > $out/endpoints.rpt
+report_checks -slack_max 0 -path_count 100000 -format end -digits 1 \
+  > $out/failing.rpt
+report_estimate -path_count 4 > $out/estimate.rpt
+
+# Area, cells and flip-flops of each unit under the top
+array set unit_cells {}
+array set unit_flops {}
+array set unit_area {}
+foreach cell [get_cells -hierarchical *] {
+  set name [get_full_name $cell]
+  set slash [string first / $name]
+  if {$slash < 0} {
+    set unit "(top)"
+  } else {
+    set unit [string range $name 0 [expr {$slash - 1}]]
+  }
+  if {![info exists unit_cells($unit)]} {
+    set unit_cells($unit) 0
+    set unit_flops($unit) 0
+    set unit_area($unit) 0.0
+  }
+  incr unit_cells($unit)
+  incr unit_flops($unit) [regexp {^(DFF|SDF)} [get_property $cell ref_name]]
+  set unit_area($unit) [expr {$unit_area($unit) + [get_property $cell area]}]
+}
+
+set report [open $out/unit_area.rpt w]
+puts $report [format "%-20s %8s %8s %12s" unit cells flops area_um2]
+set total_cells 0
+set total_flops 0
+set total_area 0.0
+foreach unit [lsort [array names unit_cells]] {
+  puts $report [format "%-20s %8d %8d %12.3f" $unit $unit_cells($unit) \
+    $unit_flops($unit) $unit_area($unit)]
+  incr total_cells $unit_cells($unit)
+  incr total_flops $unit_flops($unit)
+  set total_area [expr {$total_area + $unit_area($unit)}]
+}
+puts $report [format "%-20s %8d %8d %12.3f" total $total_cells $total_flops \
+  $total_area]
+close $report
+
+write_netlist -flat -paths $out/nsn_top_syn.v

@@ -1,0 +1,20 @@
+# ============================================================================
+# tools.mk : commands of the team tools, included by the Makefile
+# ============================================================================
+
+include $(ROOT)/tools/sim.mk
+include $(ROOT)/tools/fixture.mk
+include $(ROOT)/tools/synth.mk
+-include $(ROOT)/tools/formal.mk
+
+# Unit testbenches in the four-state simulator
+UNIT_SIM      ?= poppy sim --timescale 1ns/1ps
+
+# Design check: latches, loops, undriven and multiply driven nets refused,
+# the clock-gate wrapper the only black box
+ELAB_CHECK    ?= gatesyn lint --top nsn_top --rules chip --no-latches \
+                 --blackbox nsn_clkgate --ours $(ROOT)/syn/nsn_icg_ports.v \
+                 --empty-blackboxes
+
+# Whole-design synthesis at the slow corner
+SYNTH_TOOL    ?= gatesyn
