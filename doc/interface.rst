@@ -392,6 +392,22 @@ Initialization advances            N = 2   N = 4   N = 8
 10, with the two mask-code steps   24      46      90
 ================================= ======= ======= =======
 
+The mask-code advances step the ring with injection like the
+initialization advances. Their registered tester inputs also form a 16-bit
+mask code, bits 7:0 from the first advance and bits 15:8 from the second.
+The code in the window before shift phase p masks channels in the unload of
+pattern p - 1, and the code before the first shift phase is not used. Bits
+13:7 are ignored. The code values are listed below.
+
+=========== ====================================================
+code[15:14] Channels masked
+=========== ====================================================
+0           none
+1           channel code[6:0]
+2           all channels except code[6:0]
+3           all channels
+=========== ====================================================
+
 7 Response
 ==========
 
@@ -399,14 +415,21 @@ Initialization advances            N = 2   N = 4   N = 8
 --------------------------
 
 Each sample of 128 bits passes a mask stage that forces a channel to 0
-when its bit is set in the mask in force, the OR of the static mask and the
-active per-pattern mask. The space compactor then forms
-``d[i] = s[i] ^ s[i + 64]`` for i = 0 to 63. The per-pattern mask for the
-unload of pattern p is the most recent mask record whose pattern index is at
-most p, or zero if there is none. At the start of each unload the sequencer
-waits until the next mask record is complete at the head of its FIFO or all
-mask_count records have been taken, so a late OTP read can delay a pattern
-but never changes the mask in force.
+when its bit is set in the mask in force. This is the OR of the static
+mask, the active per-pattern mask and, in compression mode with
+comp_mask_en, the mask of the current mask code (section 6.6). The space
+compactor then forms ``d[i] = s[i] ^ s[i + 64]`` for i = 0 to 63.
+
+The per-pattern mask for the unload of pattern p is the most recent mask
+record whose pattern index is at most p, or zero if there is none. Mask
+record indices must be strictly increasing. The mask stage holds one record
+taken from the stream. At the start of each unload the sequencer waits until
+the next mask record is held there or all mask_count records have been
+taken, so a late OTP read can delay a pattern but never changes the mask in
+force. The masks then change in the cycle before the load advance, after the
+last sample of the previous unload. A record with an index of P or more is
+never applied, but the unloads after the last applied record still wait for
+the next record to arrive.
 
 7.2 MISR
 --------

@@ -21,7 +21,13 @@ module nsn_cmp
     input  logic                       i_mask_valid,    // per-pattern mask stream
     input  mask_rec_t                  i_mask,
     output logic                       o_mask_ready,
+    output logic                       o_mask_pending,  // a record is held
+    output logic      [   CNT16_W-1:0] o_mask_taken,    // records taken since the clear
     input  logic      [     PAT_W-1:0] i_unload_pat,    // pattern whose response is unloading next
+    // compression mask code
+    input  logic      [  TESTER_W-1:0] i_tester_si,     // registered tester inputs
+    input  logic                       i_mask_code_lo,  // code bits 7:0 on the tester inputs
+    input  logic                       i_mask_code_hi,  // code bits 15:8 on the tester inputs
     // to nsn_misr
     output logic                       o_beat_valid,
     output beat_t                      o_beat,
@@ -33,6 +39,17 @@ module nsn_cmp
   localparam int unsigned LATENCY = 2;
 
   localparam int unsigned HALF = NUM_CHAINS / 2;
+
+  localparam int unsigned CODE_W = 2 * TESTER_W;
+  localparam int unsigned CHAIN_IDX_W = $clog2(NUM_CHAINS);
+  localparam int unsigned KIND_LSB = CODE_W - 2;
+
+  typedef enum logic [1:0] {
+    CODE_NONE    = 2'd0,
+    CODE_ONE     = 2'd1,
+    CODE_ALL_BUT = 2'd2,
+    CODE_ALL     = 2'd3
+  } code_kind_e;
 
   // ==========================================================================
   // Next mask record
@@ -74,6 +91,88 @@ module nsn_cmp
     end
   end
 
+  // Records taken in this run
+  logic [CNT16_W-1:0] taken_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      taken_r <= '0;
+    end else if (i_clear) begin
+      taken_r <= '0;
+    end else if (mask_take) begin
+      taken_r <= taken_r + CNT16_W'(1);
+    end
+  end
+
+  assign o_mask_pending = next_valid_r;
+  assign o_mask_taken   = taken_r;
+
+  // ==========================================================================
+  // Compression mask code
+  // ==========================================================================
+  // Both bytes arrive in every window of a run with mask codes, so the code
+  // register is only cleared at run start.
+  logic       [     CODE_W-1:0] code_r;
+  logic       [     CODE_W-1:0] code_nxt;
+  code_kind_e                   code_kind;
+  logic       [CHAIN_IDX_W-1:0] code_chain;
+  logic       [ NUM_CHAINS-1:0] code_one_hot;
+  logic       [ NUM_CHAINS-1:0] code_decoded;
+  logic       [ NUM_CHAINS-1:0] code_mask_r;
+  logic       [ NUM_CHAINS-1:0] code_mask_nxt;
+
+  always_comb begin
+    code_nxt = code_r;
+    if (i_clear) begin
+      code_nxt = '0;
+    end
+    if (i_mask_code_lo) begin
+      code_nxt[TESTER_W-1:0] = i_tester_si;
+    end
+    if (i_mask_code_hi) begin
+      code_nxt[CODE_W-1:TESTER_W] = i_tester_si;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      code_r <= '0;
+    end else begin
+      code_r <= code_nxt;
+    end
+  end
+
+  // Code decode
+  assign code_kind    = code_kind_e'(code_r[CODE_W-1:KIND_LSB]);
+  assign code_chain   = code_r[CHAIN_IDX_W-1:0];
+  assign code_one_hot = NUM_CHAINS'(1'b1) << code_chain;
+
+  always_comb begin
+    unique case (code_kind)
+      CODE_ONE:     code_decoded = code_one_hot;
+      CODE_ALL_BUT: code_decoded = ~code_one_hot;
+      CODE_ALL:     code_decoded = '1;
+      CODE_NONE:    code_decoded = '0;
+    endcase
+  end
+
+  always_comb begin
+    code_mask_nxt = code_mask_r;
+    if (i_clear) begin
+      code_mask_nxt = '0;
+    end else if (i_mask_swap) begin
+      code_mask_nxt = code_decoded;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      code_mask_r <= '0;
+    end else begin
+      code_mask_r <= code_mask_nxt;
+    end
+  end
+
   // ==========================================================================
   // Active mask
   // ==========================================================================
@@ -98,7 +197,7 @@ module nsn_cmp
     end
   end
 
-  assign mask_in_force = i_static_mask | active_mask_r;
+  assign mask_in_force = i_static_mask | active_mask_r | code_mask_r;
 
   // ==========================================================================
   // Stage 1: sample and mask
@@ -193,9 +292,21 @@ module nsn_cmp
 
   logic sample_taken;
   logic active_idle;
+  logic code_half_r;
 
   assign sample_taken = i_sample && i_sample_valid;
   assign active_idle  = !(i_mask_swap || i_clear);
+
+  // Low byte of the mask code taken, high byte not yet
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      code_half_r <= 1'b0;
+    end else if (i_mask_code_lo) begin
+      code_half_r <= 1'b1;
+    end else if (i_mask_code_hi) begin
+      code_half_r <= 1'b0;
+    end
+  end
 
   // sample strobes
   a_flags_on_sample :
@@ -225,7 +336,26 @@ module nsn_cmp
   assert property (i_mask_swap && !next_valid_r && i_mask_valid |-> i_mask.pat > i_unload_pat);
 
   a_active_hold :
-  assert property (active_idle |=> $stable(active_mask_r));
+  assert property (active_idle |=> $stable(active_mask_r) && $stable(code_mask_r));
+
+  a_taken_step :
+  assert property (!i_clear |=> taken_r == $past(taken_r) + CNT16_W'($past(mask_take)));
+
+  // mask code: two bytes, low first, both in before the swap
+  a_code_apart :
+  assert property (!(i_mask_code_lo && i_mask_code_hi));
+
+  a_code_lo_once :
+  assert property (i_mask_code_lo |-> !code_half_r);
+
+  a_code_hi_after_lo :
+  assert property (i_mask_code_hi |-> code_half_r);
+
+  a_code_before_swap :
+  assert property (i_mask_swap |-> !code_half_r && !i_mask_code_lo && !i_mask_code_hi);
+
+  a_code_known :
+  assert property ((i_mask_code_lo || i_mask_code_hi) |-> !$isunknown(i_tester_si));
 `endif
 
 endmodule

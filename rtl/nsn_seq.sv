@@ -33,6 +33,10 @@ module nsn_seq
     output logic                   o_sample_final,
     output logic                   o_mask_swap,
     output logic [      PAT_W-1:0] o_unload_pat,
+    input  logic                   i_mask_pending,  // a mask record is held
+    input  logic [    CNT16_W-1:0] i_mask_taken,    // mask records taken this run
+    output logic                   o_mask_code_lo,  // mask-code advance, low byte
+    output logic                   o_mask_code_hi,  // mask-code advance, high byte
     // from nsn_misr
     output logic                   o_misr_clear,
     input  logic                   i_ckpt_done,
@@ -143,6 +147,10 @@ module nsn_seq
   logic                     mask_swap_nxt;
   logic   [      PAT_W-1:0] unload_pat_r;
   logic   [      PAT_W-1:0] unload_pat_nxt;
+  logic                     code_lo_r;
+  logic                     code_lo_nxt;
+  logic                     code_hi_r;
+  logic                     code_hi_nxt;
   logic                     misr_clear_r;
   logic                     misr_clear_nxt;
   logic                     shift_en_r;
@@ -177,6 +185,7 @@ module nsn_seq
   logic                     reseed_hit;
   logic                     grid_ok;
   logic                     early_stop;
+  logic                     mask_ok;
   logic                     load_ok;
 
   // A shift pulse is never requested once an abort is seen.
@@ -196,8 +205,14 @@ module nsn_seq
     // Compression: load advance on the advance slot after the init advances
     grid_ok    = !comp || (pos_wrap && (init_left_r == '0));
 
+    // An unload waits for its mask record. The next record must sit in the
+    // holding register of nsn_cmp, unless every record has been taken, because
+    // the swap before the load advance can only apply a record already held.
+    mask_ok    = i_mask_pending || (i_mask_taken >= i_cfg.mask_count);
+
     early_stop = i_cfg.early_stop && i_ckpt_fail && (ckpt_pend_r == '0);
-    load_ok    = cap_ready && (ckpt_pend_r == '0) && seed_ok && grid_ok;
+    load_ok    = cap_ready && (ckpt_pend_r == '0) && seed_ok && grid_ok
+                 && (mask_ok || !cap_win_r);
   end
 
   // ==========================================================================
@@ -228,6 +243,8 @@ module nsn_seq
     sample_final_nxt = 1'b0;
     mask_swap_nxt    = 1'b0;
     unload_pat_nxt   = unload_pat_r;
+    code_lo_nxt      = 1'b0;
+    code_hi_nxt      = 1'b0;
     misr_clear_nxt   = 1'b0;
     shift_en_nxt     = 1'b0;
     cap_start_nxt    = 1'b0;
@@ -282,14 +299,13 @@ module nsn_seq
         if (cap_start_r) begin
           comp_clear_nxt = comp;
         end
-        if (cap_start_r && cap_win_r) begin
-          mask_swap_nxt  = 1'b1;
-          unload_pat_nxt = phase_r - PAT_W'(1);
-        end
 
+        // The first two init advances carry the mask code, low byte first
         if (comp && (pos_r == '0) && (init_left_r != '0)) begin
           init_adv_nxt  = 1'b1;
           init_left_nxt = init_left_r - INIT_W'(1);
+          code_lo_nxt   = i_cfg.comp_mask_en && (init_left_r == init_total);
+          code_hi_nxt   = i_cfg.comp_mask_en && (init_left_r == init_total - INIT_W'(1));
         end
         if (comp && pos_wrap && (init_left_r != '0)) begin
           strobe_nxt = 1'b1;
@@ -306,6 +322,8 @@ module nsn_seq
           reseed_nxt      = reseed_hit;
           reseed_used_nxt = reseed_used_r + CNT16_W'(reseed_hit);
           strobe_nxt      = comp;
+          mask_swap_nxt   = cap_win_r;
+          unload_pat_nxt  = phase_r - PAT_W'(1);
         end
       end
 
@@ -439,6 +457,8 @@ module nsn_seq
       sample_final_r <= 1'b0;
       mask_swap_r    <= 1'b0;
       unload_pat_r   <= '0;
+      code_lo_r      <= 1'b0;
+      code_hi_r      <= 1'b0;
       misr_clear_r   <= 1'b0;
       shift_en_r     <= 1'b0;
       shift_edge_r   <= 1'b0;
@@ -474,6 +494,8 @@ module nsn_seq
       sample_final_r <= sample_final_nxt;
       mask_swap_r    <= mask_swap_nxt;
       unload_pat_r   <= unload_pat_nxt;
+      code_lo_r      <= code_lo_nxt;
+      code_hi_r      <= code_hi_nxt;
       misr_clear_r   <= misr_clear_nxt;
       shift_en_r     <= shift_en_nxt;
       shift_edge_r   <= shift_go;
@@ -506,6 +528,8 @@ module nsn_seq
   assign o_sample_final  = sample_final_r;
   assign o_mask_swap     = mask_swap_r;
   assign o_unload_pat    = unload_pat_r;
+  assign o_mask_code_lo  = code_lo_r;
+  assign o_mask_code_hi  = code_hi_r;
   assign o_misr_clear    = misr_clear_r;
   assign o_cap_start     = cap_start_r;
   assign o_cap_pulse     = cap_pulse_r;
@@ -518,14 +542,18 @@ module nsn_seq
   // ==========================================================================
 `ifndef SYNTHESIS
   localparam int unsigned GAP_W = 10;
+  localparam int unsigned CODE_STEP_W = 2;
 
-  logic [  LEN_W:0] adv_count_r;
-  logic [  LEN_W:0] edge_count_r;
-  logic [GAP_W-1:0] gap_cycles_r;
-  logic             stall_r;
-  logic             default_timing;
-  logic             strobe_q_r;
-  logic             shadow_q_r;
+  logic [        LEN_W:0] adv_count_r;
+  logic [        LEN_W:0] edge_count_r;
+  logic [      GAP_W-1:0] gap_cycles_r;
+  logic                   stall_r;
+  logic                   default_timing;
+  logic                   strobe_q_r;
+  logic                   shadow_q_r;
+  logic                   swap_armed_r;
+  logic [CODE_STEP_W-1:0] code_steps_r;
+  logic [CODE_STEP_W-1:0] code_steps_exp;
 
   always_ff @(posedge i_clk) begin
     strobe_q_r <= o_tester_strobe;
@@ -561,6 +589,27 @@ module nsn_seq
       end
     end
   end
+
+  // Mask swap of each unload and mask-code advances of each window
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      swap_armed_r <= 1'b0;
+      code_steps_r <= '0;
+    end else begin
+      if (i_start || (o_sample && !o_adv)) begin
+        swap_armed_r <= 1'b0;
+      end else if (o_mask_swap) begin
+        swap_armed_r <= 1'b1;
+      end
+      if (i_start || o_pat_load) begin
+        code_steps_r <= '0;
+      end else if (o_mask_code_lo || o_mask_code_hi) begin
+        code_steps_r <= code_steps_r + 1'b1;
+      end
+    end
+  end
+
+  assign code_steps_exp = (comp && i_cfg.comp_mask_en) ? CODE_STEP_W'(2) : '0;
 
   // N = 2, pre_settle 2, gap 1, post_settle 2, double pulses, LBIST
   assign default_timing = !comp && (i_div == DIV_2) && (i_cfg.pre_settle == 4'd2)
@@ -617,6 +666,33 @@ module nsn_seq
 
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
+
+  // Masks: no unload starts while its record may still be on the stream
+  a_swap_record_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mask_swap |-> i_mask_pending || (i_mask_taken >= i_cfg.mask_count));
+
+  a_swap_before_unload :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_sample && o_sample_valid |-> swap_armed_r);
+
+  a_swap_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mask_swap |-> !swap_armed_r);
+
+  // Mask code: low byte then high byte on the first two init advances
+  a_code_on_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_mask_code_lo || o_mask_code_hi) |-> o_init_adv && comp && i_cfg.comp_mask_en);
+
+  a_code_lo_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mask_code_lo |-> code_steps_r == '0);
+
+  a_code_hi_second :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mask_code_hi |-> code_steps_r == CODE_STEP_W'(1));
+
+  a_code_twice :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pat_load |-> code_steps_r == code_steps_exp);
 
   a_sample_flags :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -274,6 +274,10 @@ module nsn_top
   logic                   sample_final;
   logic                   mask_swap;
   logic [PAT_W-1:0]       unload_pat;
+  logic                   mask_pending;
+  logic [CNT16_W-1:0]     mask_taken;
+  logic                   mask_code_lo;
+  logic                   mask_code_hi;
   logic                   misr_clear;
   logic                   beat_valid;
   beat_t                  beat;
@@ -560,6 +564,10 @@ module nsn_top
     .o_sample_final (sample_final),
     .o_mask_swap    (mask_swap),
     .o_unload_pat   (unload_pat),
+    .i_mask_pending (mask_pending),
+    .i_mask_taken   (mask_taken),
+    .o_mask_code_lo (mask_code_lo),
+    .o_mask_code_hi (mask_code_hi),
     .o_misr_clear   (misr_clear),
     .i_ckpt_done    (ckpt_done),
     .i_final_done   (final_done),
@@ -620,7 +628,12 @@ module nsn_top
     .i_mask_valid  (mask_valid),
     .i_mask        (mask),
     .o_mask_ready  (mask_ready),
+    .o_mask_pending(mask_pending),
+    .o_mask_taken  (mask_taken),
     .i_unload_pat  (unload_pat),
+    .i_tester_si   (tester_si_r),
+    .i_mask_code_lo(mask_code_lo),
+    .i_mask_code_hi(mask_code_hi),
     .o_beat_valid  (beat_valid),
     .o_beat        (beat),
     .o_tester_so   (o_tester_so)

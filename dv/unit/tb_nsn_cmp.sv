@@ -11,6 +11,7 @@ module tb_nsn_cmp;
   // ==========================================================================
   localparam int LATENCY = 2;  // i_sample to o_beat_valid, as the unit states
   localparam int WATCHDOG = 400_000;
+  localparam int WAIT_LIMIT = 1_000;  // cycles a swap may wait for its record
 
   typedef logic [NUM_CHAINS-1:0] chains_t;
 
@@ -47,7 +48,12 @@ module tb_nsn_cmp;
   logic                     mask_valid;
   mask_rec_t                mask;
   logic                     mask_ready;
+  logic                     mask_pending;
+  logic      [ CNT16_W-1:0] mask_taken;
   logic      [   PAT_W-1:0] unload_pat;
+  logic      [TESTER_W-1:0] tester_si;
+  logic                     mask_code_lo;
+  logic                     mask_code_hi;
   logic                     beat_valid;
   beat_t                    beat;
   logic      [TESTER_W-1:0] tester_so;
@@ -66,7 +72,12 @@ module tb_nsn_cmp;
       .i_mask_valid  (mask_valid),
       .i_mask        (mask),
       .o_mask_ready  (mask_ready),
+      .o_mask_pending(mask_pending),
+      .o_mask_taken  (mask_taken),
       .i_unload_pat  (unload_pat),
+      .i_tester_si   (tester_si),
+      .i_mask_code_lo(mask_code_lo),
+      .i_mask_code_hi(mask_code_hi),
       .o_beat_valid  (beat_valid),
       .o_beat        (beat),
       .o_tester_so   (tester_so)
@@ -87,6 +98,22 @@ module tb_nsn_cmp;
       if (rec_pat[r] <= p) begin
         m = rec_mask[r];
       end
+    end
+    return m;
+  endfunction
+
+  // Channels hidden by a 16-bit mask code
+  function automatic chains_t code_mask(logic [15:0] code);
+    chains_t m;
+    int      chain;
+    chain = int'(code[6:0]);
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      case (code[15:14])
+        2'd1:    m[c] = (c == chain);
+        2'd2:    m[c] = (c != chain);
+        2'd3:    m[c] = 1'b1;
+        default: m[c] = 1'b0;
+      endcase
     end
     return m;
   endfunction
@@ -135,8 +162,14 @@ module tb_nsn_cmp;
   int        errors;
   int        beats_seen;
   int        x_samples;
-  expect_t   exp_q      [$];
-  mask_rec_t mask_q     [$];
+  expect_t   exp_q         [$];
+  mask_rec_t mask_q        [$];
+  int        delay_q       [$];  // cycles each record waits at the head
+
+  // Holding register and count as the unit should report them
+  int        taken_model;
+  bit        pending_model;
+  int        held_pat;
 
   task automatic check(bit ok, string what);
     if (!ok) begin
@@ -147,9 +180,30 @@ module tb_nsn_cmp;
 
   // Outputs are sampled at the clock edge, before the unit updates them
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      taken_model   = 0;
+      pending_model = 1'b0;
+    end else begin
+      check(int'(mask_taken) == taken_model, $sformatf(
+            "records taken %0d, model %0d", mask_taken, taken_model));
+      check(mask_pending === pending_model, $sformatf(
+            "record pending %b, model %b", mask_pending, pending_model));
+      if (clear) begin
+        taken_model   = 0;
+        pending_model = 1'b0;
+      end else if (mask_valid && mask_ready) begin
+        check(!pending_model, "record taken while one is held");
+        taken_model++;
+        pending_model = 1'b1;
+        held_pat      = int'(mask.pat);
+      end else if (mask_swap && pending_model && held_pat <= int'(unload_pat)) begin
+        pending_model = 1'b0;
+      end
+
       if (mask_valid && mask_ready) begin
         void'(mask_q.pop_front());
+        void'(delay_q.pop_front());
+        head_wait = 0;
       end
 
       if (exp_q.size() > 0 && exp_q[0].due == cycle) begin
@@ -171,14 +225,17 @@ module tb_nsn_cmp;
     end
   end
 
-  // Stalls last one cycle at most, so a record reaches the unit within two
-  // cycles of a swap, well inside the shortest capture window.
-  bit mask_stall;
+  // Each record is offered after its own delay at the head of the stream
+  int head_wait;
 
   always @(negedge clk) begin
-    mask_stall = !mask_stall && ($urandom_range(3, 0) == 0);
-    mask_valid = (mask_q.size() > 0) && !mask_stall;
-    mask       = (mask_q.size() > 0) ? mask_q[0] : mask_rec_t'({5{$urandom}});
+    if (mask_q.size() > 0 && head_wait < delay_q[0]) begin
+      head_wait++;
+      mask_valid = 1'b0;
+    end else begin
+      mask_valid = (mask_q.size() > 0);
+    end
+    mask = (mask_q.size() > 0) ? mask_q[0] : mask_rec_t'({5{$urandom}});
   end
 
   // ==========================================================================
@@ -197,26 +254,81 @@ module tb_nsn_cmp;
     return v;
   endfunction
 
-  task automatic idle_cycle();
-    sample       = 1'b0;
-    sample_valid = 1'bx;
+  task automatic quiet_inputs();
     sample_ckpt  = 1'b0;
     sample_final = 1'b0;
+    mask_code_lo = 1'b0;
+    mask_code_hi = 1'b0;
+    tester_si    = TESTER_W'($urandom);
+    chain_so     = random_chains();
+  endtask
+
+  task automatic idle_cycle();
+    quiet_inputs();
+    sample       = 1'b0;
+    sample_valid = 1'bx;
     mask_swap    = 1'b0;
     unload_pat   = PAT_W'($urandom);
-    chain_so     = random_chains();
     @(negedge clk);
   endtask
 
-  task automatic idle_cycle_swap(int q);
+  task automatic idle_cycle_swap(int u);
+    quiet_inputs();
     sample       = 1'b0;
     sample_valid = 1'b0;
-    sample_ckpt  = 1'b0;
-    sample_final = 1'b0;
     mask_swap    = 1'b1;
-    unload_pat   = PAT_W'(q);
-    chain_so     = random_chains();
+    unload_pat   = PAT_W'(u);
     @(negedge clk);
+  endtask
+
+  // One mask-code advance, low or high byte
+  task automatic code_cycle(bit high, logic [TESTER_W-1:0] value);
+    quiet_inputs();
+    sample       = 1'b0;
+    sample_valid = 1'bx;
+    mask_swap    = 1'b0;
+    unload_pat   = PAT_W'($urandom);
+    tester_si    = value;
+    mask_code_lo = !high;
+    mask_code_hi = high;
+    @(negedge clk);
+  endtask
+
+  // Sends the two code bytes with idle cycles around them
+  task automatic send_code(logic [15:0] code);
+    repeat ($urandom_range(2, 0)) idle_cycle();
+    code_cycle(1'b0, code[7:0]);
+    repeat ($urandom_range(3, 0)) idle_cycle();
+    code_cycle(1'b1, code[15:8]);
+  endtask
+
+  // Random code of a given kind, junk in the unused bits 13:7
+  function automatic logic [15:0] random_code(int kind);
+    logic [15:0] code;
+    code        = 16'($urandom);
+    code[15:14] = 2'(kind);
+    return code;
+  endfunction
+
+  // The sequencer's rule: a swap waits until the next record is held or all
+  // of them have been taken
+  function automatic bit swap_allowed(int rec_total);
+    return mask_pending || (int'(mask_taken) >= rec_total);
+  endfunction
+
+  task automatic wait_for_record(string name, int rec_total);
+    int waited;
+    waited = 0;
+    while (!swap_allowed(
+        rec_total
+    ) && waited < WAIT_LIMIT) begin
+      idle_cycle();
+      waited++;
+    end
+    check(swap_allowed(rec_total), $sformatf("%s: record not held after %0d cycles", name, waited));
+    if (waited > 0) begin
+      swap_waits++;
+    end
   endtask
 
   // One sample; X goes onto channels that the mask in force hides
@@ -237,11 +349,13 @@ module tb_nsn_cmp;
         x_samples++;
       end
     end
+    quiet_inputs();
     chain_so     = so;
     sample       = 1'b1;
     sample_valid = valid;
     sample_ckpt  = ckpt;
     sample_final = fin;
+    mask_swap    = 1'b0;
 
     masked       = apply_mask(so, mask_now);
     e.due        = cycle + LATENCY;
@@ -256,68 +370,128 @@ module tb_nsn_cmp;
   // ==========================================================================
   // One run
   // ==========================================================================
-  // p patterns of l samples at divide n; records for a subset of patterns,
-  // plus one beyond the run that stays unused.
-  task automatic run_case(string name, int p, int l, int n, int c, int rec_pct, bit first_rec,
-                          bit x_on);
+  // Coverage of record timing and mask codes over all runs
+  int swap_before;  // a held record not yet due
+  int swap_at;  // applied at the unload of its own pattern
+  int swap_after;  // applied at a later unload
+  int swap_waits;
+  int code_kinds[4];
+
+  // p unloads of l samples at divide n. The unload patterns rise by up to
+  // max_step, so a record can fall due after its own index. At most one record
+  // falls in each step, as with consecutive unloads, and up to two lie beyond
+  // the run. With codes set, each unload gets a mask code of a random kind.
+  task automatic run_case(string name, int p, int l, int n, int c, int rec_pct, int max_step,
+                          int late_pct, bit codes);
+    int unload[$];
+    int rec_total;
+    int next_rec;
     run_clear();
     static_mask = random_mask();
+
+    unload.delete();
+    unload.push_back($urandom_range(max_step - 1, 0));
+    for (int q = 1; q < p; q++) begin
+      unload.push_back(unload[q-1] + $urandom_range(max_step, 1));
+    end
 
     rec_pat.delete();
     rec_mask.delete();
     for (int q = 0; q < p; q++) begin
-      bit take;
-      take = (q == 0) ? first_rec : ($urandom_range(99, 0) < rec_pct);
-      if (take) begin
-        rec_pat.push_back(q);
+      int low;
+      low = (q == 0) ? 0 : unload[q-1] + 1;
+      if ($urandom_range(99, 0) < rec_pct) begin
+        rec_pat.push_back($urandom_range(unload[q], low));
         rec_mask.push_back(random_mask());
       end
     end
-    rec_pat.push_back(p + 3);
-    rec_mask.push_back(random_mask());
-    for (int r = 0; r < rec_pat.size(); r++) begin
+    repeat ($urandom_range(
+        2, 0
+    )) begin
+      rec_pat.push_back(unload[p-1] + $urandom_range(3, 1) + 3 * rec_pat.size());
+      rec_mask.push_back(random_mask());
+    end
+    rec_total = rec_pat.size();
+    for (int r = 0; r < rec_total; r++) begin
       mask_rec_t rec;
       rec.pat  = PAT_W'(rec_pat[r]);
       rec.mask = rec_mask[r];
       mask_q.push_back(rec);
+      if ($urandom_range(99, 0) < late_pct) begin
+        delay_q.push_back($urandom_range(40, 5));
+      end else begin
+        delay_q.push_back($urandom_range(2, 0));
+      end
+    end
+    next_rec = 0;
+
+    // A code before the first phase has no unload to mask
+    if (codes) begin
+      send_code(random_code($urandom_range(3, 0)));
     end
 
     // first shift phase, not compacted
     for (int k = 0; k < l; k++) begin
-      do_sample(1'b0, 1'b0, 1'b0, static_mask, x_on);
+      do_sample(1'b0, 1'b0, 1'b0, static_mask, 1'b1);
       @(negedge clk);
       repeat (n - 1) idle_cycle();
     end
     repeat (3) idle_cycle();
 
     for (int q = 0; q < p; q++) begin
-      int      where;
-      chains_t mask_now;
-      mask_now = static_mask | pattern_mask(q);
+      int             where;
+      chains_t        mask_now;
+      logic    [15:0] code;
+      code  = '0;
 
       // Swap with the last sample of the previous unload, in the cycle after
-      // it, or later in the window
+      // it, or later in the window. A code comes after that sample.
       where = $urandom_range(2, 0);
-      if (where == 0 && q > 0) begin
+      if (codes && where == 0) begin
+        where = 1;
+      end
+      if (where == 0 && q > 0 && swap_allowed(rec_total)) begin
         mask_swap  = 1'b1;
-        unload_pat = PAT_W'(q);
+        unload_pat = PAT_W'(unload[q]);
         @(negedge clk);
       end else begin
         if (q > 0) begin
           @(negedge clk);
         end
+        if (codes) begin
+          int kind;
+          kind = $urandom_range(3, 0);
+          code = random_code(kind);
+          code_kinds[kind]++;
+          send_code(code);
+        end
         if (where == 2) begin
           repeat ($urandom_range(3, 1)) idle_cycle();
         end
-        idle_cycle_swap(q);
+        wait_for_record(name, rec_total);
+        idle_cycle_swap(unload[q]);
       end
+
+      // record timing at this swap
+      if (next_rec < rec_total && rec_pat[next_rec] <= unload[q]) begin
+        if (rec_pat[next_rec] == unload[q]) begin
+          swap_at++;
+        end else begin
+          swap_after++;
+        end
+        next_rec++;
+      end else if (next_rec < rec_total && pending_model) begin
+        swap_before++;
+      end
+
+      mask_now = static_mask | pattern_mask(unload[q]) | code_mask(code);
       repeat ($urandom_range(6, 3)) idle_cycle();
 
       for (int k = 0; k < l; k++) begin
         bit last;
         last = (k == l - 1);
         do_sample(1'b1, last && (c > 0) && ((q + 1) % c == 0), last && (q == p - 1), mask_now,
-                  x_on);
+                  1'b1);
         if (!last) begin
           @(negedge clk);
           repeat (n - 1) idle_cycle();
@@ -327,13 +501,16 @@ module tb_nsn_cmp;
     @(negedge clk);
     repeat (LATENCY + 2) idle_cycle();
     check(exp_q.size() == 0, $sformatf("%s: %0d samples not seen", name, exp_q.size()));
-    $display("tb_nsn_cmp: %s done, P = %0d, L = %0d, N = %0d", name, p, l, n);
+    $display("tb_nsn_cmp: %s done, P = %0d, L = %0d, N = %0d, %0d records", name, p, l, n,
+             rec_total);
   endtask
 
   task automatic run_clear();
     idle_cycle();
     clear = 1'b1;
     mask_q.delete();
+    delay_q.delete();
+    head_wait = 0;
     idle_cycle();
     clear = 1'b0;
     idle_cycle();
@@ -351,6 +528,14 @@ module tb_nsn_cmp;
     errors      = 0;
     beats_seen  = 0;
     x_samples   = 0;
+    swap_before = 0;
+    swap_at     = 0;
+    swap_after  = 0;
+    swap_waits  = 0;
+    head_wait   = 0;
+    for (int k = 0; k < 4; k++) begin
+      code_kinds[k] = 0;
+    end
     cycle       = 0;
     rst_n       = 1'b0;
     clear       = 1'b0;
@@ -369,24 +554,39 @@ module tb_nsn_cmp;
       end
     end
 
-    //       name             P   L  N  C  rec% first x
-    run_case("dense masks", 6, 5, 2, 2, 100, 1'b1, 1'b1);
-    run_case("sparse masks", 8, 4, 2, 3, 30, 1'b0, 1'b1);
-    run_case("no records", 4, 3, 4, 0, 0, 1'b0, 1'b1);
-    run_case("divide 8", 5, 6, 8, 1, 60, 1'b1, 1'b1);
-    run_case("one sample", 10, 1, 2, 4, 50, 1'b0, 1'b1);
-    for (int r = 0; r < 10; r++) begin
+    //       name            P   L  N  C  rec% step late% codes
+    run_case("dense masks", 6, 5, 2, 2, 100, 1, 0, 1'b0);
+    run_case("sparse masks", 8, 4, 2, 3, 30, 1, 0, 1'b0);
+    run_case("no records", 4, 3, 4, 0, 0, 1, 0, 1'b0);
+    run_case("divide 8", 5, 6, 8, 1, 60, 1, 0, 1'b0);
+    run_case("one sample", 10, 1, 2, 4, 50, 1, 0, 1'b0);
+    run_case("late records", 10, 3, 2, 2, 80, 1, 70, 1'b0);
+    run_case("skipped unloads", 10, 2, 2, 3, 90, 3, 40, 1'b0);
+    run_case("mask codes", 12, 3, 2, 0, 0, 1, 0, 1'b1);
+    run_case("codes and records", 10, 4, 4, 2, 70, 2, 40, 1'b1);
+    for (int r = 0; r < 12; r++) begin
       run_case($sformatf("random %0d", r), $urandom_range(12, 1), $urandom_range(8, 1),
                2 << $urandom_range(2, 0), $urandom_range(4, 0), $urandom_range(100, 0),
-               1'($urandom), 1'b1);
+               $urandom_range(3, 1), $urandom_range(100, 0), 1'($urandom));
     end
 
+    check(swap_before > 0, "no record held across a swap before its pattern");
+    check(swap_at > 0, "no record applied at its own pattern");
+    check(swap_after > 0, "no record applied after its pattern");
+    check(swap_waits > 0, "no swap waited for a late record");
+    for (int k = 0; k < 4; k++) begin
+      check(code_kinds[k] > 0, $sformatf("no mask code of kind %0d", k));
+    end
     check(beats_seen > 0, "no beat checked");
     check(x_samples > 0, "no sample carried X");
     if (errors != 0) begin
       $fatal(1, "FAIL tb_nsn_cmp: %0d errors", errors);
     end
     $display("tb_nsn_cmp: %0d beats checked, %0d samples with X", beats_seen, x_samples);
+    $display("tb_nsn_cmp: records held before %0d, applied at %0d and after %0d, %0d waits",
+             swap_before, swap_at, swap_after, swap_waits);
+    $display("tb_nsn_cmp: mask codes none %0d, one %0d, all but one %0d, all %0d", code_kinds[0],
+             code_kinds[1], code_kinds[2], code_kinds[3]);
     $display("PASS tb_nsn_cmp");
     $finish;
   end

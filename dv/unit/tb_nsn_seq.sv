@@ -73,6 +73,10 @@ module tb_nsn_seq;
   logic                   sample_final;
   logic                   mask_swap;
   logic [      PAT_W-1:0] unload_pat;
+  logic                   mask_pending;
+  logic [    CNT16_W-1:0] mask_taken;
+  logic                   mask_code_lo;
+  logic                   mask_code_hi;
   logic                   misr_clear;
   logic                   ckpt_done;
   logic                   ckpt_fail;
@@ -110,6 +114,10 @@ module tb_nsn_seq;
       .o_sample_final (sample_final),
       .o_mask_swap    (mask_swap),
       .o_unload_pat   (unload_pat),
+      .i_mask_pending (mask_pending),
+      .i_mask_taken   (mask_taken),
+      .o_mask_code_lo (mask_code_lo),
+      .o_mask_code_hi (mask_code_hi),
       .o_misr_clear   (misr_clear),
       .i_ckpt_done    (ckpt_done),
       .i_ckpt_fail    (ckpt_fail),
@@ -196,6 +204,50 @@ module tb_nsn_seq;
       end
     end
   end
+
+  // Mask records: the holding register of nsn_cmp. Record r reaches it
+  // mrec_wait[r] cycles after the register was last emptied, and only up to
+  // mask_count records are delivered.
+  int mrec_pat                                     [MAX_REC];
+  int mrec_wait                                    [MAX_REC];
+  int mrec_next;
+  int mrec_held;
+  int mrec_active;  // record in force, -1 for none
+  int mrec_timer;
+
+  always @(posedge clk) begin
+    if (!rst_n || !run) begin
+      mask_pending <= 1'b0;
+      mask_taken   <= '0;
+      mrec_next    <= 0;
+      mrec_held    <= -1;
+      mrec_active  <= -1;
+      mrec_timer   <= 0;
+    end else if (mask_swap && mask_pending && mrec_pat[mrec_held] <= int'(unload_pat)) begin
+      mask_pending <= 1'b0;
+      mrec_active  <= mrec_held;
+      mrec_timer   <= 0;
+    end else if (!mask_pending && mrec_next < int'(cfg.mask_count)) begin
+      if (mrec_timer >= mrec_wait[mrec_next]) begin
+        mask_pending <= 1'b1;
+        mask_taken   <= mask_taken + 1'b1;
+        mrec_held    <= mrec_next;
+        mrec_next    <= mrec_next + 1;
+      end else begin
+        mrec_timer <= mrec_timer + 1;
+      end
+    end
+  end
+
+  // Record in force for the unload of pattern p: the last one at or before p
+  function automatic int expected_mrec(int p);
+    int r;
+    r = -1;
+    for (int k = 0; k < int'(cfg.mask_count); k++) begin
+      if (mrec_pat[k] <= p) r = k;
+    end
+    return r;
+  endfunction
 
   // Checkpoint and final compare, fixed latency
   int ckpt_delay;
@@ -364,6 +416,10 @@ module tb_nsn_seq;
   int   win_caps                                                   [NUM_DOMAINS];
   int   win_clears;
   int   win_inits;
+  int   win_codes;
+  int   swap_cycle;
+  int   mask_waits;
+  int   mask_checks;
   int   load_cycle;
   int   last_edge_cycle;
   int   period_div;  // divide in force for the period that started
@@ -416,6 +472,10 @@ module tb_nsn_seq;
     done_pat_done     = -1;
     win_clears        = 0;
     win_inits         = 0;
+    win_codes         = 0;
+    swap_cycle        = -1000;
+    mask_waits        = 0;
+    mask_checks       = 0;
     run_cycles        = 0;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       win_caps[d] = 0;
@@ -533,6 +593,7 @@ module tb_nsn_seq;
           win_start   = mcyc - 1;
           win_clears  = 0;
           win_inits   = 0;
+          win_codes   = 0;
           for (int d = 0; d < NUM_DOMAINS; d++) begin
             win_caps[d] = 0;
           end
@@ -588,6 +649,7 @@ module tb_nsn_seq;
           win_start   = mcyc - 1;
           win_clears  = 0;
           win_inits   = 0;
+          win_codes   = 0;
         end
       end
 
@@ -602,6 +664,16 @@ module tb_nsn_seq;
         if (wc != 1 + win_inits * period_div) begin
           fail($sformatf("init advance %0d at window cycle %0d", win_inits, wc));
         end
+      end
+
+      // mask code on the first two init advances of the window
+      if (mask_code_lo || mask_code_hi) begin
+        win_codes++;
+        if (!(cfg.comp_mode && cfg.comp_mask_en)) fail("mask-code advance without comp_mask_en");
+        if (!init_adv) fail("mask-code advance without an init advance");
+        if (mask_code_lo && mask_code_hi) fail("both mask-code bytes at once");
+        if (mask_code_lo && win_inits != 1) fail("low mask-code byte not on init advance 1");
+        if (mask_code_hi && win_inits != 2) fail("high mask-code byte not on init advance 2");
       end
 
       if (cfg.comp_mode) begin
@@ -646,6 +718,13 @@ module tb_nsn_seq;
         end else if (wc < rise) begin
           fail("load advance before scan enable returned");
         end
+        if (win_codes != ((cfg.comp_mode && cfg.comp_mask_en) ? 2 : 0)) begin
+          fail($sformatf("%0d mask-code advances before the load advance", win_codes));
+        end
+        if (win_capture && swap_cycle != mcyc - 1) begin
+          fail("mask swap not in the cycle before the load advance");
+        end
+        if (!cfg.comp_mode && win_capture && wc > rise) mask_waits++;
         if (cfg.comp_mode) begin
           if (win_clears != 1) fail("no compression clear before the load advance");
           if (win_inits != init_total) begin
@@ -679,6 +758,20 @@ module tb_nsn_seq;
         sample_total++;
         if (mcyc != last_edge_cycle + 1) fail("sample outside an advance cycle");
         if (sample_valid != (phase != 0)) fail("sample valid wrong");
+        // the record in force for this unload, from the responder
+        if (sample_valid && samples == 1) begin
+          mask_checks++;
+          if (mrec_active != expected_mrec(phase - 1)) begin
+            fail($sformatf(
+                 "unload of pattern %0d under mask record %0d, expected %0d",
+                 phase - 1,
+                 mrec_active,
+                 expected_mrec(
+                     phase - 1
+                 )
+                 ));
+          end
+        end
         if (sample_valid) valid_total++;
         if (samples == exp_len) begin
           if (adv) fail("advance after the last shift edge");
@@ -698,8 +791,14 @@ module tb_nsn_seq;
       end
 
       if (mask_swap) begin
-        if (wc != 2 || !win_capture) fail("mask swap outside the window start");
+        if (!in_window || !win_capture) fail("mask swap outside a capture window");
+        if (samples != exp_len) fail("mask swap before the last sample of the unload");
         if (int'(unload_pat) != phase) fail("mask swap with the wrong pattern");
+        if (!mask_pending && int'(mask_taken) < int'(cfg.mask_count)) begin
+          fail($sformatf(
+               "unload of pattern %0d started before mask record %0d was held", phase, mask_taken));
+        end
+        swap_cycle = mcyc;
       end
 
       if (misr_clear) misr_clears++;
@@ -831,6 +930,10 @@ module tb_nsn_seq;
     fail_at         = -1;
     rec_count       = 1;
     rec_pat[0]      = 0;
+    for (int r = 0; r < MAX_REC; r++) begin
+      mrec_pat[r]  = r;
+      mrec_wait[r] = 0;
+    end
     compute_table();
     model_reset();
   endtask
@@ -1023,6 +1126,98 @@ module tb_nsn_seq;
       c.comp_init_adv = 4'd0;
       setup(c, DIV_8);
       run_test("comp_n8");
+    end
+
+    // Mask records ahead of their unloads, the last one beyond the run
+    begin
+      cfg_t c;
+      c            = default_cfg();
+      c.mask_count = 16'd4;
+      setup(c, DIV_2);
+      mrec_pat[0] = 0;
+      mrec_pat[1] = 2;
+      mrec_pat[2] = 3;
+      mrec_pat[3] = 9;
+      run_test("mask_on_time");
+      if (mask_waits != 0) fail("mask_on_time: a load advance waited for a record");
+      if (mask_checks != exp_pat) fail("mask_on_time: not every unload checked");
+    end
+
+    // Records in the stand-in but a mask count of zero: no wait at all
+    begin
+      cfg_t c;
+      c = default_cfg();
+      setup(c, DIV_4);
+      for (int r = 0; r < MAX_REC; r++) begin
+        mrec_wait[r] = 50;
+      end
+      run_test("mask_count_zero");
+      if (mask_waits != 0) fail("mask_count_zero: a load advance waited");
+    end
+
+    // Late records: unloads wait until the next record is held
+    begin
+      cfg_t c;
+      c               = default_cfg();
+      c.pat_count     = 20'd8;
+      c.shift_len     = 11'd3;
+      c.ckpt_interval = 16'd3;
+      c.mask_count    = 16'd5;
+      setup(c, DIV_4);
+      exact        = 1'b0;
+      mrec_pat[0]  = 1;
+      mrec_pat[1]  = 2;
+      mrec_pat[2]  = 4;
+      mrec_pat[3]  = 5;
+      mrec_pat[4]  = 7;
+      mrec_wait[0] = 60;
+      mrec_wait[1] = 0;
+      mrec_wait[2] = 90;
+      mrec_wait[3] = 5;
+      mrec_wait[4] = 40;
+      run_test("mask_late");
+      if (mask_waits < 3) fail($sformatf("mask_late: only %0d unloads waited", mask_waits));
+      if (mask_checks != exp_pat) fail("mask_late: not every unload checked");
+    end
+
+    // Random record sets and delays
+    for (int t = 0; t < 6; t++) begin
+      cfg_t c;
+      int   pat;
+      c               = default_cfg();
+      c.pat_count     = 20'($urandom_range(9, 2));
+      c.shift_len     = 11'($urandom_range(4, 1));
+      c.ckpt_interval = 16'($urandom_range(3, 0));
+      c.mask_count    = 16'($urandom_range(MAX_REC, 0));
+      c.div_sel       = div_e'($urandom_range(2, 0));
+      setup(c, c.div_sel);
+      exact = 1'b0;
+      pat   = $urandom_range(2, 0);
+      for (int r = 0; r < MAX_REC; r++) begin
+        mrec_pat[r]  = pat;
+        mrec_wait[r] = ($urandom_range(2, 0) == 0) ? 0 : $urandom_range(120, 1);
+        pat          = pat + $urandom_range(2, 1);
+      end
+      run_test($sformatf("mask_random_%0d", t));
+      if (mask_checks != exp_pat) fail("mask_random: not every unload checked");
+    end
+
+    // Abort while an unload waits for a record that never comes
+    begin
+      cfg_t c;
+      c            = default_cfg();
+      c.mask_count = 16'd2;
+      setup(c, DIV_2);
+      mrec_pat[0]     = 0;
+      mrec_pat[1]     = 2;
+      mrec_wait[1]    = WATCHDOG;
+      exact           = 1'b0;
+      abort_at_win    = 1;
+      abort_win_cycle = 40;
+      expect_abort    = 1'b1;
+      exp_pat_done    = 2;
+      run_test("mask_abort");
+      if (mask_waits != 0) fail("mask_abort: a load advance after the abort");
     end
 
     // Early stop at the first failing checkpoint
