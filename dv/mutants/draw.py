@@ -40,7 +40,7 @@ UNIT_TEST = {
     "nsn_gld_div.sv": "unit-tb_nsn_gld",
     "nsn_secded.sv": "unit-tb_nsn_gld",
     "nsn_fifo.sv": "unit-tb_nsn_gld",
-    "nsn_acc.sv": "unit-tb_nsn_acc",
+    "nsn_acc.sv": "unit-tb_nsn_acc+unit-tb_nsn_tap",
 }
 
 # Fixed operator list, tried in this order; the first that applies is used

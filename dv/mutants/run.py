@@ -49,11 +49,20 @@ def prepare(folder):
         shutil.copy(header, folder / "inc")
 
 
+def run_tests(sim, folder, tests):
+    outcomes = [run_test(sim, folder, t) for t in tests.split("+")]
+    for outcome in ("not built", "killed", "time-out"):
+        if outcome in outcomes:
+            return outcome
+    return "survived"
+
+
 def run_test(sim, folder, test):
     tb = test.removeprefix("unit-")
     log = folder / f"{tb}.log"
-    build = subprocess.run(["slang", "--quiet", "-f", f"dv/unit/{tb}.f", "--top", tb,
-                            f"-I{folder / 'inc'}"], cwd=folder,
+    build = subprocess.run(["slang", "--quiet", "--timescale=1ns/1ps",
+                            "--allow-use-before-declare", "-f", f"dv/unit/{tb}.f",
+                            "--top", tb, f"-I{folder / 'inc'}"], cwd=folder,
                            capture_output=True, text=True)
     if build.returncode != 0:
         log.write_text(build.stdout + build.stderr)
@@ -108,7 +117,7 @@ def main():
     prepare(clean)
     baseline = {}
     for test in sorted({r[6] for r in rows}):
-        baseline[test] = run_test(args.sim, clean, test)
+        baseline[test] = run_tests(args.sim, clean, test)
 
     results = []
     bad = 0
@@ -123,7 +132,7 @@ def main():
             results.append((ident, "line gone", test))
             bad += 1
             continue
-        outcome = run_test(args.sim, folder, test)
+        outcome = run_tests(args.sim, folder, test)
         if outcome == "survived" and ident in waived:
             outcome = f"survived, waived: {waived[ident]}"
         elif outcome != "killed":

@@ -439,6 +439,31 @@ module tb_nsn_gld;
   endtask
 
   // ==========================================================================
+  // Quiet after reset
+  // ==========================================================================
+  // Until the first run after a reset, every status output and stream is idle
+  logic idle_since_reset;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      idle_since_reset <= 1'b1;
+    end else if (fetch_start || reg_run || run_active) begin
+      idle_since_reset <= 1'b0;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n === 1'b1 && idle_since_reset === 1'b1) begin
+      if (desc_done !== 1'b0 || desc_err !== 1'b0 || desc_ded !== 1'b0 ||
+          stream_ded !== 1'b0 || cfg_we !== 1'b0 || seed_valid !== 1'b0 ||
+          golden_valid !== 1'b0 || mask_valid !== 1'b0 || sec_event !== 1'b0 ||
+          ded_event !== 1'b0 || otp_req !== 1'b0) begin
+        $fatal(1, "tb_nsn_gld: status or stream active after reset, before any run");
+      end
+    end
+  end
+
+  // ==========================================================================
   // Run helpers
   // ==========================================================================
   task automatic clear_observed();
