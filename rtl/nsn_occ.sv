@@ -183,7 +183,8 @@ module nsn_occ
   );
 
   assign o_cap_done = cap_done_r;
-  assign o_scan_en  = scan_en_r;
+  // Gated with test mode so that scan enable falls with it at the end of a run
+  assign o_scan_en  = scan_en_r && i_run;
 
   // ==========================================================================
   // Assertions

@@ -18,6 +18,7 @@ module nsn_prpg
     input  logic                     i_comp_mode,
     input  logic      [TESTER_W-1:0] i_tester_si,     // registered tester inputs
     // seed stream
+    input  logic                     i_flush,       // no run: shadow emptied, stream may drop
     input  logic                     i_seed_valid,
     input  seed_rec_t                i_seed,
     output logic                     o_seed_ready,
@@ -52,12 +53,16 @@ module nsn_prpg
   seed_rec_t shadow_r;
   logic      seed_take;
 
-  assign o_seed_ready = !shadow_valid_r;
+  assign o_seed_ready = !shadow_valid_r && !i_flush;
   assign seed_take    = i_seed_valid && o_seed_ready;
 
+  // A record left from an ended or aborted run is dropped, so the next run
+  // starts from its own initial seed
   always_comb begin
     shadow_valid_nxt = shadow_valid_r;
-    if (seed_take) begin
+    if (i_flush) begin
+      shadow_valid_nxt = 1'b0;
+    end else if (seed_take) begin
       shadow_valid_nxt = 1'b1;
     end else if (i_reseed) begin
       shadow_valid_nxt = 1'b0;
@@ -148,13 +153,14 @@ module nsn_prpg
 
   // seed stream handshake
   a_seed_hold :
-  assert property (i_seed_valid && !o_seed_ready |=> i_seed_valid && $stable(i_seed));
+  assert property (i_seed_valid && !o_seed_ready && !i_flush |=>
+                   (i_seed_valid && $stable(i_seed)) || i_flush);
 
   a_shadow_fill :
   assert property (!shadow_valid_r && !seed_take |=> !shadow_valid_r);
 
   a_shadow_keep :
-  assert property (shadow_valid_r && !i_reseed |=> shadow_valid_r && $stable(shadow_r));
+  assert property (shadow_valid_r && !i_reseed && !i_flush |=> shadow_valid_r && $stable(shadow_r));
 
   // ring moves only on a request
   a_ring_hold :

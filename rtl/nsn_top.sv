@@ -593,6 +593,7 @@ module nsn_top
     .i_comp_clear  (comp_clear),
     .i_comp_mode   (cfg.comp_mode),
     .i_tester_si   (tester_si_r),
+    .i_flush       (!run_active),
     .i_seed_valid  (seed_valid),
     .i_seed        (seed),
     .o_seed_ready  (seed_ready),

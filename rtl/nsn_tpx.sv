@@ -47,28 +47,20 @@ module nsn_tpx
   // ==========================================================================
   // Registers
   // ==========================================================================
-  logic                    test_mode_r;
-  logic [2*XB_CLASSES-1:0] xb_sel_r;
   logic [    XB_RND_W-1:0] xb_rnd_r;
   logic [   TP_GROUPS-1:0] tp_en_r;
   logic [    TP_RND_W-1:0] tp_rnd_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      test_mode_r <= 1'b0;
-      xb_sel_r    <= '0;
       xb_rnd_r    <= '0;
       tp_en_r     <= '0;
       tp_rnd_r    <= '0;
     end else if (!i_test_mode) begin
-      test_mode_r <= 1'b0;
-      xb_sel_r    <= '0;
       xb_rnd_r    <= '0;
       tp_en_r     <= '0;
       tp_rnd_r    <= '0;
     end else begin
-      test_mode_r <= 1'b1;
-      xb_sel_r    <= i_cfg.xb_sel;
       if (i_pat_load) begin
         xb_rnd_r <= i_ring[XB_RND_LSB+:XB_RND_W];
         tp_rnd_r <= i_ring[TP_RND_LSB+:TP_RND_W];
@@ -77,11 +69,14 @@ module nsn_tpx
     end
   end
 
-  assign o_test_mode = test_mode_r;
-  assign o_xb_sel    = xb_sel_r;
-  assign o_xb_rnd    = xb_rnd_r;
-  assign o_tp_en     = tp_en_r;
-  assign o_tp_rnd    = tp_rnd_r;
+  // Test mode passes straight from the key-on manager's register, so it
+  // falls in the same cycle as the partition reset rises; the held values
+  // are gated with it to be zero outside test mode from that cycle on.
+  assign o_test_mode = i_test_mode;
+  assign o_xb_sel    = i_test_mode ? i_cfg.xb_sel : '0;
+  assign o_xb_rnd    = i_test_mode ? xb_rnd_r : '0;
+  assign o_tp_en     = i_test_mode ? tp_en_r : '0;
+  assign o_tp_rnd    = i_test_mode ? tp_rnd_r : '0;
 
   // ==========================================================================
   // Assertions

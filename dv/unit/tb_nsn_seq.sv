@@ -815,16 +815,21 @@ module tb_nsn_seq;
       end
     end
 
-    // Test points and bounding, one cycle behind their inputs
+    // Test points and bounding: test mode and the select follow the input at
+    // once, the held values load one cycle after a load advance
     if (rst_n && prev_rst_n) begin
-      if (tpx_test_mode != prev_run) fail("test mode not registered");
-      if (!prev_run) begin
+      if (tpx_test_mode != run) fail("test mode does not follow the key-on manager");
+      if (!run) begin
         if (xb_sel != '0 || xb_rnd != '0 || tp_rnd != '0 || tp_en != '0) begin
           fail("bounding or test-point output outside test mode");
         end
       end else begin
         if (xb_sel != cfg.xb_sel) fail("bounding select differs from the record");
-        if (prev_pat_load) begin
+        if (!prev_run) begin
+          if (xb_rnd != '0 || tp_rnd != '0 || tp_en != '0) begin
+            fail("held test-point values not cleared before test mode");
+          end
+        end else if (prev_pat_load) begin
           if (xb_rnd != prev_ring[15:0] || tp_rnd != prev_ring[23:16]) begin
             fail("random bits not taken from the ring of the load advance");
           end
