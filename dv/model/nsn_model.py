@@ -1,0 +1,734 @@
+# =============================================================================
+# nsn_model.py : LBIST stimulus, response and signature model
+# =============================================================================
+
+import json
+import pathlib
+from dataclasses import dataclass, field
+
+import numpy as np
+
+# =============================================================================
+# Constants
+# =============================================================================
+
+NUM_CHAINS     = 128
+RING_W         = 64
+MISR_W         = 64
+GROUP_SIZE     = 16
+NUM_GROUPS     = NUM_CHAINS // GROUP_SIZE
+SEC_W          = 32
+TESTER_W       = 8
+NUM_DOMAINS    = 4
+TP_PHASES      = 4
+CKPT_ENTRIES   = 32
+DESC_MARKER    = 0x4E53_4E31
+START_WDOG_RST = 4_000_000
+RUN_WDOG_RST   = 9_500_000
+
+MASK16  = (1 << 16) - 1
+MASK32  = (1 << 32) - 1
+MASK64  = (1 << 64) - 1
+MASK128 = (1 << 128) - 1
+
+DIVIDE      = {0: 2, 1: 4, 2: 8, 3: 2}
+BUDGET_PCT  = {0: 50.0, 1: 25.0, 2: 12.5, 3: 50.0}
+GROUP_CAP   = {0: 16, 1: 8, 2: 4, 3: 16}
+PULSE_COUNT = {0: 0, 1: 1, 2: 2, 3: 0}
+
+REASONS = ["NONE", "CKPT_FAIL", "FINAL_FAIL", "DESC_DED", "STREAM_DED",
+           "ABORT", "START_WDOG", "RUN_WDOG", "NO_GOLDEN", "DESC_INVALID",
+           "RESET"]
+REASON_CODE = {name: code for code, name in enumerate(REASONS)}
+
+REPO_ROOT    = pathlib.Path(__file__).resolve().parents[2]
+DEFAULT_TAPS = pathlib.Path(__file__).resolve().parent / "nsn_taps.json"
+
+
+def to_int(value):
+    if isinstance(value, str):
+        return int(value.replace("_", ""), 0)
+    return int(value)
+
+
+def popcount(value):
+    return bin(value).count("1")
+
+
+# =============================================================================
+# Generated tables
+# =============================================================================
+
+class Taps:
+    """Constant tables written by the tap-table generator."""
+
+    def __init__(self, path=None):
+        path = pathlib.Path(path) if path else DEFAULT_TAPS
+        data = json.loads(path.read_text())
+        self.path        = path
+        self.ring64_fb   = [to_int(v) for v in data["RING64_FB"]]
+        self.ring16_fb   = [to_int(v) for v in data["RING16_FB"]]
+        self.inj_stage   = [to_int(v) for v in data["INJ_STAGE"]]
+        self.inj16_stage = [to_int(v) for v in data["INJ16_STAGE"]]
+        self.psh_tap     = [[to_int(v) for v in t] for t in data["PSH_TAP"]]
+        self.sec_poly    = to_int(data["SEC_POLY"]) & MASK32
+        self.sec_seed    = to_int(data["SEC_SEED"]) & MASK32
+        self.gate_tap    = [[to_int(v) for v in t] for t in data["GATE_TAP"]]
+        self.tcode       = [to_int(v) for v in data["TCODE"]]
+        self.misr_poly64 = to_int(data["MISR_POLY64"]) & MASK64
+        self.misr_poly16 = to_int(data["MISR_POLY16"]) & MASK16
+        self._check_shapes()
+
+    def _check_shapes(self):
+        assert len(self.ring64_fb) == RING_W
+        assert len(self.ring16_fb) == 16
+        assert len(self.inj_stage) == TESTER_W
+        assert len(self.inj16_stage) == TESTER_W
+        assert len(self.psh_tap) == NUM_CHAINS
+        assert all(len(t) == 3 for t in self.psh_tap)
+        assert len(self.gate_tap) == NUM_CHAINS
+        assert all(len(t) == 4 for t in self.gate_tap)
+        assert len(self.tcode) == NUM_CHAINS
+
+
+# =============================================================================
+# GF(2) linear maps
+# =============================================================================
+
+class ByteMap:
+    """Linear map on bit vectors held as ints, applied one input byte at a time."""
+
+    def __init__(self, columns):
+        # columns[j] is the output vector for input bit j
+        self.width = len(columns)
+        self.tables = []
+        for base in range(0, self.width, 8):
+            cols = columns[base:base + 8]
+            table = [0] * 256
+            for value in range(1, 256):
+                low = value & -value
+                bit = low.bit_length() - 1
+                extra = cols[bit] if bit < len(cols) else 0
+                table[value] = table[value ^ low] ^ extra
+            self.tables.append(table)
+
+    def __call__(self, x):
+        out = 0
+        for table in self.tables:
+            out ^= table[x & 0xFF]
+            x >>= 8
+        return out
+
+
+def rows_to_columns(rows, in_width):
+    columns = [0] * in_width
+    for i, row in enumerate(rows):
+        for j in range(in_width):
+            if (row >> j) & 1:
+                columns[j] |= 1 << i
+    return columns
+
+
+def ring_rows(feedback, width):
+    """Row i of the ring step matrix: the source stages of stage i."""
+    return [(1 << ((i - 1) % width)) ^ (feedback[i] & ((1 << width) - 1))
+            for i in range(width)]
+
+
+def step_matrix(feedback, width):
+    """Ring step matrix as a width x width numpy 0/1 array, r_next = M r."""
+    rows = ring_rows(feedback, width)
+    return np.array([[(rows[i] >> j) & 1 for j in range(width)]
+                     for i in range(width)], dtype=np.uint8)
+
+
+def apply_rows(rows, vector):
+    out = 0
+    for i, row in enumerate(rows):
+        out |= (popcount(row & vector) & 1) << i
+    return out
+
+
+def solve_gf2(basis, target):
+    """Mask of basis vectors whose XOR is target, or None."""
+    pivots = {}
+    for index, vector in enumerate(basis):
+        combo = 1 << index
+        for pivot, (pv, pc) in pivots.items():
+            if (vector >> pivot) & 1:
+                vector ^= pv
+                combo ^= pc
+        if vector == 0:
+            continue
+        pivot = vector.bit_length() - 1
+        for key, (kv, kc) in list(pivots.items()):
+            if (kv >> pivot) & 1:
+                pivots[key] = (kv ^ vector, kc ^ combo)
+        pivots[pivot] = (vector, combo)
+    combo = 0
+    for pivot, (pv, pc) in pivots.items():
+        if (target >> pivot) & 1:
+            target ^= pv
+            combo ^= pc
+    return combo if target == 0 else None
+
+
+def charpoly_gf2(rows, width):
+    """Characteristic polynomial of the step matrix as an int.
+
+    Taken from the Krylov sequence of stage 0, which has full rank whenever
+    the polynomial is irreducible; None when it does not.
+    """
+    vectors = [1]
+    for _ in range(width):
+        vectors.append(apply_rows(rows, vectors[-1]))
+    combo = solve_gf2(vectors[:width], vectors[width])
+    krylov_rank = solve_gf2(vectors[:width - 1], vectors[width - 1])
+    if combo is None or krylov_rank is not None:
+        return None
+    return (1 << width) | combo
+
+
+def psh_rows(taps):
+    rows = []
+    for a, b, c in taps.psh_tap:
+        rows.append((1 << a) ^ (1 << b) ^ (1 << c))
+    return rows
+
+
+# =============================================================================
+# Ring generator
+# =============================================================================
+
+class Ring:
+    """Ring generator with compression injection."""
+
+    def __init__(self, feedback, inject, width):
+        self.width = width
+        self.mask = (1 << width) - 1
+        self.rows = ring_rows(feedback, width)
+        self.inject = list(inject)
+        self.step_map = ByteMap(rows_to_columns(self.rows, width))
+        self.inject_map = [0] * 256
+        for value in range(256):
+            vec = 0
+            for k, stage in enumerate(self.inject):
+                if (value >> k) & 1:
+                    vec ^= 1 << stage
+            self.inject_map[value] = vec
+
+    def step(self, state, tester_in=0):
+        return self.step_map(state) ^ self.inject_map[tester_in & 0xFF]
+
+    def step_slow(self, state, tester_in=0):
+        out = 0
+        for i, row in enumerate(self.rows):
+            out |= (popcount(state & row) & 1) << i
+        for k, stage in enumerate(self.inject):
+            out ^= ((tester_in >> k) & 1) << stage
+        return out
+
+
+# =============================================================================
+# Secondary LFSR, gate and cap
+# =============================================================================
+
+def sec_step(g, poly):
+    msb = g >> 31
+    g = ((g << 1) & MASK32) | msb
+    if msb:
+        g ^= poly & (MASK32 ^ 1)
+    return g
+
+
+def cap_table(cap):
+    """Kept toggles of a 16-bit position word: the first cap set bits."""
+    values = np.arange(1 << GROUP_SIZE, dtype=np.int64)
+    bits = (values[:, None] >> np.arange(GROUP_SIZE)) & 1
+    keep = bits & (np.cumsum(bits, axis=1) <= cap)
+    return (keep << np.arange(GROUP_SIZE)).sum(axis=1).tolist()
+
+
+class Prpg:
+    """Ring, phase shifter, low-toggle gate and channel register."""
+
+    def __init__(self, taps, budget=0):
+        self.taps = taps
+        self.ring = Ring(taps.ring64_fb, taps.inj_stage, RING_W)
+        self.psh = ByteMap(rows_to_columns(psh_rows(taps), RING_W))
+        a_rows = [(1 << t[0]) ^ (1 << t[1]) for t in taps.gate_tap]
+        b_rows = [(1 << t[2]) ^ (1 << t[3]) for t in taps.gate_tap]
+        self.gate_a = ByteMap(rows_to_columns(a_rows, SEC_W))
+        self.gate_b = ByteMap(rows_to_columns(b_rows, SEC_W))
+        self.set_budget(budget)
+        self.r = 0
+        self.reset_gate()
+
+    def set_budget(self, budget):
+        self.budget = budget & 3
+        self.cap = GROUP_CAP[self.budget]
+        self.keep = cap_table(self.cap) if self.cap < GROUP_SIZE else None
+
+    def reset_gate(self):
+        self.ch = 0
+        self.g = self.taps.sec_seed
+        self.s = 0
+
+    def load(self, seed):
+        self.r = seed & MASK64
+        self.reset_gate()
+
+    def enables(self):
+        if self.budget == 1:
+            return self.gate_a(self.g)
+        if self.budget == 2:
+            return self.gate_a(self.g) & self.gate_b(self.g)
+        return MASK128
+
+    def kept(self, want):
+        if self.keep is None:
+            return want
+        s = self.s
+        out = 0
+        for k in range(NUM_GROUPS):
+            group = (want >> (GROUP_SIZE * k)) & MASK16
+            if not group:
+                continue
+            pos = ((group >> s) | (group << (GROUP_SIZE - s))) & MASK16
+            kept = self.keep[pos]
+            kept = ((kept << s) | (kept >> (GROUP_SIZE - s))) & MASK16
+            out |= kept << (GROUP_SIZE * k)
+        return out
+
+    def advance(self, tester_in=0):
+        """One stimulus advance; returns the number of channel toggles."""
+        ps = self.psh(self.r)
+        want = self.enables() & (ps ^ self.ch)
+        kept = self.kept(want)
+        self.ch ^= kept
+        self.r = self.ring.step(self.r, tester_in)
+        self.g = sec_step(self.g, self.taps.sec_poly)
+        self.s = (self.s + 1) % GROUP_SIZE
+        return popcount(kept)
+
+    def ring_advance(self, tester_in=0):
+        self.r = self.ring.step(self.r, tester_in)
+
+
+# =============================================================================
+# Configuration record
+# =============================================================================
+
+@dataclass
+class Config:
+    pat_count:       int = 1
+    shift_len:       int = 1
+    div_sel:         int = 0
+    budget:          int = 0
+    comp_mode:       int = 0
+    ckpt_interval:   int = 0
+    reseed_count:    int = 0
+    mask_count:      int = 0
+    early_stop:      int = 0
+    tp_enable:       int = 0
+    comp_mask_en:    int = 0
+    pulse_mode:      list = field(default_factory=lambda: [2, 2, 2, 2])
+    gap:             int = 1
+    pre_settle:      int = 2
+    post_settle:     int = 2
+    soft_shifts:     int = 64
+    part_rst_cycles: int = 16
+    xb_sel:          list = field(default_factory=lambda: [2, 2, 2, 2])
+    comp_init_adv:   int = 0
+    static_mask:     int = 0
+    tp_bound:        list = field(default_factory=lambda: [0, 0, 0])
+    tp_groups:       list = field(default_factory=lambda: [0, 0, 0, 0])
+
+    # -------------------------------------------------------------------------
+    # Derived values
+    # -------------------------------------------------------------------------
+    @property
+    def divide(self):
+        return DIVIDE[self.div_sel & 3]
+
+    @property
+    def eff_budget(self):
+        return 0 if self.comp_mode else self.budget & 3
+
+    @property
+    def num_ckpts(self):
+        if self.ckpt_interval == 0:
+            return 0
+        return self.pat_count // self.ckpt_interval
+
+    @property
+    def init_advances(self):
+        return self.comp_init_adv if self.comp_init_adv else 8
+
+    def pulses(self):
+        """Capture pulse order, one domain index per pulse."""
+        order = []
+        for domain in range(NUM_DOMAINS):
+            order += [domain] * PULSE_COUNT[self.pulse_mode[domain] & 3]
+        return order
+
+    def tp_phase(self, pattern):
+        phase = 0
+        for q in range(1, TP_PHASES):
+            if pattern >= self.tp_bound[q - 1]:
+                phase = q
+        return phase
+
+    # -------------------------------------------------------------------------
+    # Descriptor words 1 to 15
+    # -------------------------------------------------------------------------
+    def to_words(self):
+        w = [0] * 16
+        w[1] = self.pat_count & 0xFFFFF
+        w[2] = ((self.shift_len & 0x7FF) | ((self.div_sel & 3) << 12)
+                | ((self.budget & 3) << 16) | ((self.comp_mode & 1) << 20))
+        w[3] = (self.ckpt_interval & 0xFFFF) | ((self.reseed_count & 0xFFFF) << 16)
+        w[4] = ((self.mask_count & 0xFFFF) | ((self.early_stop & 1) << 16)
+                | ((self.tp_enable & 1) << 17) | ((self.comp_mask_en & 1) << 18))
+        w[5] = 0
+        for d in range(NUM_DOMAINS):
+            w[5] |= (self.pulse_mode[d] & 3) << (2 * d)
+        w[5] |= ((self.gap & 15) << 8) | ((self.pre_settle & 15) << 12)
+        w[5] |= (self.post_settle & 15) << 16
+        w[6] = (self.soft_shifts & 0xFFFF) | ((self.part_rst_cycles & 0xFFFF) << 16)
+        w[7] = 0
+        for k in range(4):
+            w[7] |= (self.xb_sel[k] & 3) << (2 * k)
+        w[7] |= (self.comp_init_adv & 15) << 8
+        for n in range(4):
+            w[8 + n] = (self.static_mask >> (32 * n)) & MASK32
+        for q in range(3):
+            w[12 + q] = self.tp_bound[q] & 0xFFFFF
+        w[15] = 0
+        for q in range(TP_PHASES):
+            w[15] |= (self.tp_groups[q] & 0xFF) << (8 * q)
+        return w[1:]
+
+    @classmethod
+    def from_words(cls, words):
+        w = [0] + list(words)
+        return cls(
+            pat_count=w[1] & 0xFFFFF,
+            shift_len=w[2] & 0x7FF,
+            div_sel=(w[2] >> 12) & 3,
+            budget=(w[2] >> 16) & 3,
+            comp_mode=(w[2] >> 20) & 1,
+            ckpt_interval=w[3] & 0xFFFF,
+            reseed_count=(w[3] >> 16) & 0xFFFF,
+            mask_count=w[4] & 0xFFFF,
+            early_stop=(w[4] >> 16) & 1,
+            tp_enable=(w[4] >> 17) & 1,
+            comp_mask_en=(w[4] >> 18) & 1,
+            pulse_mode=[(w[5] >> (2 * d)) & 3 for d in range(NUM_DOMAINS)],
+            gap=(w[5] >> 8) & 15,
+            pre_settle=(w[5] >> 12) & 15,
+            post_settle=(w[5] >> 16) & 15,
+            soft_shifts=w[6] & 0xFFFF,
+            part_rst_cycles=(w[6] >> 16) & 0xFFFF,
+            xb_sel=[(w[7] >> (2 * k)) & 3 for k in range(4)],
+            comp_init_adv=(w[7] >> 8) & 15,
+            static_mask=w[8] | (w[9] << 32) | (w[10] << 64) | (w[11] << 96),
+            tp_bound=[w[12 + q] & 0xFFFFF for q in range(3)],
+            tp_groups=[(w[15] >> (8 * q)) & 0xFF for q in range(TP_PHASES)],
+        )
+
+    def xb_sel_word(self):
+        value = 0
+        for k in range(4):
+            value |= (self.xb_sel[k] & 3) << (2 * k)
+        return value
+
+
+# =============================================================================
+# Cycle budget
+# =============================================================================
+
+def window_cycles(cfg):
+    """Capture window, pulse cycle of the last shift edge to the next one."""
+    pre = max(cfg.pre_settle, 1)
+    post = max(cfg.post_settle, 1)
+    pulsing = [PULSE_COUNT[m & 3] for m in cfg.pulse_mode if PULSE_COUNT[m & 3]]
+    pulse_cycles = sum(pulsing) + cfg.gap * max(len(pulsing) - 1, 0)
+    return 2 + pre + pulse_cycles + post + 1
+
+
+def edge_divide(cfg, edge):
+    """Divide of a shift edge counted from run start, soft start included."""
+    soft = cfg.soft_shifts
+    if edge < soft:
+        return max(8, cfg.divide)
+    if edge < 2 * soft:
+        return max(4, cfg.divide)
+    return cfg.divide
+
+
+def sequencer_cycles(cfg):
+    """Cycles from the first load advance to the last sample-only advance.
+
+    Waits for the seed, golden and mask streams are not included.
+    """
+    P, L = cfg.pat_count, cfg.shift_len
+    soft_edges = min(2 * cfg.soft_shifts, (P + 1) * L)
+    shift = sum(edge_divide(cfg, e) for e in range(soft_edges))
+    shift += ((P + 1) * L - soft_edges) * cfg.divide
+    # the last edge of a phase is followed by the window instead
+    shift -= sum(edge_divide(cfg, (phase + 1) * L - 1) for phase in range(P + 1))
+    return 1 + shift + P * window_cycles(cfg) + 2
+
+
+# =============================================================================
+# Run description and result
+# =============================================================================
+
+@dataclass
+class RunSpec:
+    cfg:         Config
+    seed:        int
+    reseeds:     list = field(default_factory=list)   # (pattern, seed)
+    masks:       list = field(default_factory=list)   # (pattern, mask)
+    tester_in:   object = None                        # callable(phase, index)
+
+
+@dataclass
+class Stimulus:
+    channel:      np.ndarray  # (P + 1, L, 16) uint8, channel bits packed
+    ring_at_load: list        # ring state used by each load advance
+    toggles:      np.ndarray  # (P + 1, L) kept toggles per advance
+
+    def bits(self, first, last):
+        return np.unpackbits(self.channel[first:last], axis=-1,
+                             bitorder="little")
+
+
+@dataclass
+class Result:
+    cfg:           Config
+    stimulus:      Stimulus
+    pins:          list
+    checkpoints:   list
+    final:         int
+    misr_by_pat:   list
+    tester_so:     np.ndarray  # (P, L) uint8, unloads of patterns 0 to P - 1
+    toggle_rate:   float
+
+    @property
+    def num_ckpts(self):
+        return len(self.checkpoints)
+
+
+# =============================================================================
+# Stimulus schedule
+# =============================================================================
+
+def generate_stimulus(spec, taps):
+    cfg = spec.cfg
+    P, L = cfg.pat_count, cfg.shift_len
+    prpg = Prpg(taps, cfg.eff_budget)
+    reseeds = {p: s for p, s in spec.reseeds}
+    check_reseeds(spec.reseeds, P)
+
+    channel = bytearray()
+    toggles = np.zeros((P + 1, L), dtype=np.int32)
+    ring_at_load = []
+    tester = spec.tester_in if cfg.comp_mode else None
+    index = 0
+
+    prpg.load(spec.seed)
+    for phase in range(P + 1):
+        if phase in reseeds:
+            prpg.load(reseeds[phase])
+        if tester:
+            index = 0
+            prpg.r = 0
+            pre_steps = (2 if cfg.comp_mask_en else 0) + cfg.init_advances
+            for _ in range(pre_steps):
+                prpg.ring_advance(tester(phase, index))
+                index += 1
+        ring_at_load.append(prpg.r)
+        row = toggles[phase]
+        for k in range(L):
+            row[k] = prpg.advance(tester(phase, index) if tester else 0)
+            index += 1
+            channel += prpg.ch.to_bytes(16, "little")
+
+    array = np.frombuffer(bytes(channel), dtype=np.uint8).reshape(P + 1, L, 16)
+    return Stimulus(array, ring_at_load, toggles)
+
+
+def check_reseeds(reseeds, pat_count):
+    last = 0
+    for pattern, _ in reseeds:
+        if not (1 <= pattern <= pat_count - 1) or pattern <= last:
+            raise ValueError(f"reseed at pattern {pattern} out of order or range")
+        last = pattern
+
+
+def pattern_pins(cfg, stimulus):
+    pins = []
+    for p in range(cfg.pat_count):
+        ring = stimulus.ring_at_load[p]
+        tp_en = cfg.tp_groups[cfg.tp_phase(p)] if cfg.tp_enable else 0
+        pins.append({
+            "test_mode": 1,
+            "xb_sel":    cfg.xb_sel_word(),
+            "xb_rnd":    ring & 0xFFFF,
+            "tp_rnd":    (ring >> 16) & 0xFF,
+            "tp_en":     tp_en,
+        })
+    return pins
+
+
+def mask_for(masks, pattern):
+    value = 0
+    for rec_pattern, rec_mask in masks:
+        if rec_pattern <= pattern:
+            value = rec_mask
+        else:
+            break
+    return value
+
+
+# =============================================================================
+# Load, capture and unload
+# =============================================================================
+
+class ScanMap:
+    """Chain layout of the CUT: flop rows of each channel, scan-in first."""
+
+    def __init__(self, chains):
+        self.lengths = [0] * NUM_CHAINS
+        self.rows = [None] * NUM_CHAINS
+        row = 0
+        for chain in chains["channels"]:
+            channel = int(chain["channel"])
+            length = len(chain["flops"])
+            if self.rows[channel] is not None:
+                raise ValueError(f"channel {channel} has two chains")
+            self.lengths[channel] = length
+            self.rows[channel] = np.arange(row, row + length)
+            row += length
+        self.num_flops = row
+        self.unused = [c for c in range(NUM_CHAINS) if self.rows[c] is None]
+
+    def load_state(self, stim_bits, L):
+        """Flop values after a shift phase, [flops, patterns]."""
+        npat = stim_bits.shape[0]
+        state = np.zeros((self.num_flops, npat), dtype=bool)
+        for c, rows in enumerate(self.rows):
+            if rows is not None and len(rows):
+                # flop j holds the bit shifted in at edge L - 1 - j
+                state[rows] = stim_bits[:, L - 1 - np.arange(len(rows)), c].T
+        return state
+
+    def unload(self, response, next_bits, L):
+        """Samples 0 to L - 1 of the unload, [patterns, L, channels]."""
+        npat = response.shape[1]
+        samples = np.zeros((npat, L, NUM_CHAINS), dtype=np.uint8)
+        for c, rows in enumerate(self.rows):
+            if rows is None:
+                continue
+            length = len(rows)
+            samples[:, :length, c] = response[rows[::-1]].T
+            samples[:, length:, c] = next_bits[:, :L - length, c]
+        return samples
+
+
+def capture_pins(pins):
+    """Per-pattern pin values in the CUT simulator's port names."""
+    return {
+        "i_xb_sel": np.array([p["xb_sel"] for p in pins], dtype=np.int64),
+        "i_xb_rnd": np.array([p["xb_rnd"] for p in pins], dtype=np.int64),
+        "i_tp_en":  np.array([p["tp_en"] for p in pins], dtype=np.int64),
+        "i_tp_rnd": np.array([p["tp_rnd"] for p in pins], dtype=np.int64),
+    }
+
+
+def int_to_bits(value, width):
+    return np.array([(value >> i) & 1 for i in range(width)], dtype=np.uint8)
+
+
+def pack_rows(bits):
+    """(..., 64) bits to uint64 values."""
+    packed = np.packbits(bits, axis=-1, bitorder="little")
+    return packed.view("<u8")[..., 0]
+
+
+def tcode_matrix(taps):
+    return np.array([[(code >> b) & 1 for b in range(TESTER_W)]
+                     for code in taps.tcode], dtype=np.int32)
+
+
+# =============================================================================
+# MISR
+# =============================================================================
+
+def misr_step(m, d, poly=None, width=64):
+    mask = (1 << width) - 1
+    msb = m >> (width - 1)
+    m = ((m << 1) & mask) | msb
+    if msb:
+        m ^= poly & (mask ^ 1)
+    return m ^ d
+
+
+# =============================================================================
+# Run
+# =============================================================================
+
+def run_model(spec, taps, cut, block=256):
+    cfg = spec.cfg
+    P, L = cfg.pat_count, cfg.shift_len
+    if P < 1 or L < 1:
+        raise ValueError("pat_count and shift_len must be nonzero")
+    scan = ScanMap(cut.chains)
+    if max(scan.lengths) > L:
+        raise ValueError(f"a chain of {max(scan.lengths)} flops is longer "
+                         f"than shift_len {L}")
+
+    stimulus = generate_stimulus(spec, taps)
+    pins = pattern_pins(cfg, stimulus)
+    pulses = cfg.pulses()
+    masks = sorted(spec.masks)
+    tcodes = tcode_matrix(taps)
+    poly = taps.misr_poly64
+    K, C = cfg.num_ckpts, cfg.ckpt_interval
+
+    m = 0
+    checkpoints = []
+    misr_by_pat = []
+    tester_so = np.zeros((P, L), dtype=np.uint8)
+
+    for first in range(0, P, block):
+        last = min(first + block, P)
+        bits = stimulus.bits(first, last + 1)
+        state = scan.load_state(bits[:-1], L)
+        response = np.asarray(cut.capture(state, pulses,
+                                          capture_pins(pins[first:last])))
+        samples = scan.unload(response, bits[1:], L)
+
+        for p in range(first, last):
+            mask = cfg.static_mask | mask_for(masks, p)
+            if mask:
+                samples[p - first] &= 1 - int_to_bits(mask, NUM_CHAINS)
+
+        outputs = ((samples.astype(np.int32) @ tcodes) & 1).astype(np.uint8)
+        tester_so[first:last] = np.packbits(outputs, axis=-1,
+                                            bitorder="little")[..., 0]
+        beats = pack_rows(samples[:, :, :64] ^ samples[:, :, 64:])
+
+        for p in range(first, last):
+            for d in beats[p - first].tolist():
+                m = misr_step(m, d, poly)
+            misr_by_pat.append(m)
+            if C and (p + 1) % C == 0 and len(checkpoints) < K:
+                checkpoints.append(m)
+
+    advances = stimulus.toggles.size
+    rate = float(stimulus.toggles.sum()) / (NUM_CHAINS * advances)
+    return Result(cfg, stimulus, pins, checkpoints, m, misr_by_pat,
+                  tester_so, rate)

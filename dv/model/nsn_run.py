@@ -1,0 +1,387 @@
+#!/usr/bin/env python3
+# =============================================================================
+# nsn_run.py : expected results and OTP image of a test case
+# =============================================================================
+"""Runs the reference model on a test case and writes the testbench files.
+
+Usage: nsn_run.py CASE [--out DIR] [--synthetic-cut] [--taps FILE]
+
+CASE is a name under dv/tests/cases (without .yaml) or a path. The output
+folder (default build/model/cases/CASE) receives:
+
+otp.hex        OTP image, see otp_image.py for the format
+expected.json  every expected value, with the list of fields to leave
+               unchecked because the specification leaves them open
+expected.hex   the same values for $readmemh, 64-bit words, 16 digits:
+                 0  K, checkpoint count of the configuration
+                 1  final signature
+                 2  verdict, 1 pass, 0 fail
+                 3  reason code
+                 4  first failing interval, bit 63 valid
+                 5  CKPT_COUNT
+                 6  PAT_DONE
+                 7  MISR after the run
+                 8  ECC_SEC_COUNT
+                 9  ECC_SEC_ADDR, bit 63 valid
+                10  ECC_DED_ADDR, bit 63 valid
+                11  check mask, bit n set when word n must be compared
+                12  number of checkpoint words that follow
+                13+ checkpoint signature j = 0 to K - 1
+stimulus.hex   channel register after every stimulus advance, one line
+               "PHASE ADVANCE VALUE" in hex (written for short runs or on
+               request)
+"""
+
+import argparse
+import json
+import pathlib
+import random
+import sys
+import time
+
+import yaml
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+
+import otp_image                                        # noqa: E402
+from nsn_model import (Config, REASON_CODE, REPO_ROOT, RUN_WDOG_RST,  # noqa: E402
+                       RunSpec, Taps, run_model, sequencer_cycles,
+                       to_int, window_cycles)
+
+CASES_DIR = REPO_ROOT / "dv" / "tests" / "cases"
+FIXTURE   = REPO_ROOT / "build" / "fixture"
+OUT_ROOT  = REPO_ROOT / "build" / "model" / "cases"
+
+BUDGET_CODE = {50: 0, 25: 1, 12.5: 2}
+DIVIDE_CODE = {2: 0, 4: 1, 8: 2}
+PULSE_CODE  = {"none": 0, "single": 1, "double": 2}
+XB_CODE     = {"zero": 0, "one": 1, "random": 2}
+HEX_WORDS   = ["K", "final", "verdict", "reason", "first_fail", "ckpt_count",
+               "pat_done", "misr", "sec_count", "sec_addr", "ded_addr"]
+STIMULUS_LIMIT = 1 << 16
+
+
+# =============================================================================
+# Case file
+# =============================================================================
+
+def load_case(name):
+    path = pathlib.Path(name)
+    if not path.suffix:
+        path = CASES_DIR / f"{name}.yaml"
+    case = yaml.safe_load(path.read_text())
+    case.setdefault("name", path.stem)
+    return case
+
+
+def encoded(value, table, what):
+    if isinstance(value, str) and value.lower() in table:
+        return table[value.lower()]
+    if isinstance(value, str):
+        return to_int(value)
+    if value in table and not isinstance(value, bool):
+        return table[value]
+    raise ValueError(f"bad {what} {value!r}")
+
+
+def config_from_case(case, shift_len_auto):
+    raw = dict(case["config"])
+    cfg = Config()
+    if "divide" in raw:
+        raw["div_sel"] = DIVIDE_CODE[int(raw.pop("divide"))]
+    if "budget" in raw:
+        value = raw.pop("budget")
+        raw["budget"] = BUDGET_CODE[float(value)] if not isinstance(value, str) else to_int(value)
+    if raw.get("shift_len") == "auto":
+        raw["shift_len"] = shift_len_auto
+    if "pulse_mode" in raw:
+        raw["pulse_mode"] = [v if isinstance(v, int) else PULSE_CODE[v]
+                             for v in raw["pulse_mode"]]
+    if "xb_sel" in raw:
+        raw["xb_sel"] = [v if isinstance(v, int) else XB_CODE[v]
+                         for v in raw["xb_sel"]]
+    for key, value in raw.items():
+        if not hasattr(cfg, key):
+            raise ValueError(f"unknown configuration field {key}")
+        if isinstance(value, list):
+            value = [to_int(v) for v in value]
+        else:
+            value = to_int(value)
+        setattr(cfg, key, value)
+    return cfg
+
+
+def seed_value(value, rng):
+    if isinstance(value, str) and value.lower() in ("solve", "random"):
+        seed = 0
+        while seed == 0:
+            seed = rng.getrandbits(64)
+        return seed
+    return to_int(value)
+
+
+def reseeds_from_case(case, rng):
+    records = []
+    for item in case.get("reseeds", []) or []:
+        if "range" in item:
+            first, count = to_int(item["range"][0]), to_int(item["range"][1])
+            for p in range(first, first + count):
+                records.append((p, seed_value(item.get("seed", "solve"), rng)))
+        else:
+            records.append((to_int(item["pattern"]),
+                            seed_value(item.get("seed", "solve"), rng)))
+    return records
+
+
+def masks_from_case(case):
+    records = []
+    for item in case.get("masks", []) or []:
+        mask = to_int(item.get("mask", 0))
+        for channel in item.get("channels", []) or []:
+            mask |= 1 << to_int(channel)
+        records.append((to_int(item["pattern"]), mask))
+    return records
+
+
+# =============================================================================
+# CUT
+# =============================================================================
+
+def open_cut(args):
+    if args.synthetic_cut:
+        from synth_cut import SynthCut
+        return SynthCut(max_len=args.synthetic_cut)
+    netlist = pathlib.Path(args.netlist)
+    chains = pathlib.Path(args.chains)
+    for path in (netlist, chains):
+        if not path.exists():
+            raise SystemExit(f"error: {path} is missing, build the fixture first")
+    from cut_sim import CutSim
+    return CutSim(str(netlist), str(chains))
+
+
+# =============================================================================
+# Outputs
+# =============================================================================
+
+def hex64(value):
+    return None if value is None else f"{value:016x}"
+
+
+def expected_words(reading, K, checkpoints, final):
+    valid = 1 << 63
+    values = {
+        "K":          K,
+        "final":      final,
+        "verdict":    1 if reading.verdict == "pass" else 0,
+        "reason":     REASON_CODE[reading.reason],
+        "first_fail": 0 if reading.first_fail is None else valid | reading.first_fail,
+        "ckpt_count": reading.ckpt_count,
+        "pat_done":   reading.pat_done,
+        "misr":       reading.misr,
+        "sec_count":  reading.sec_count,
+        "sec_addr":   0 if reading.sec_addr is None else valid | reading.sec_addr,
+        "ded_addr":   0 if reading.ded_addr is None else valid | reading.ded_addr,
+    }
+    check = 0
+    for n, name in enumerate(HEX_WORDS):
+        if name not in reading.unchecked and values[name] is not None:
+            check |= 1 << n
+    words = [values[name] or 0 for name in HEX_WORDS]
+    return words + [check, len(checkpoints)] + list(checkpoints)
+
+
+def write_expected_hex(path, case_name, words):
+    with open(path, "w") as f:
+        f.write(f"// expected.hex : {case_name}\n")
+        for n, word in enumerate(words):
+            label = (HEX_WORDS[n] if n < len(HEX_WORDS) else
+                     "check mask" if n == len(HEX_WORDS) else
+                     "checkpoints" if n == len(HEX_WORDS) + 1 else
+                     f"checkpoint {n - len(HEX_WORDS) - 2}")
+            f.write(f"{word & ((1 << 64) - 1):016x}  // {label}\n")
+
+
+def write_stimulus(path, result):
+    channel = result.stimulus.channel
+    with open(path, "w") as f:
+        for phase in range(channel.shape[0]):
+            for k in range(channel.shape[1]):
+                value = int.from_bytes(channel[phase, k].tobytes(), "little")
+                f.write(f"{phase:05x} {k:03x} {value:032x}\n")
+
+
+# =============================================================================
+# Main flow
+# =============================================================================
+
+def run_case(case, args, taps=None, cut=None, log=print):
+    name = case["name"]
+    out = pathlib.Path(args.out) if args.out else OUT_ROOT / name
+    out.mkdir(parents=True, exist_ok=True)
+    rng = random.Random(to_int(case.get("rng_seed", 1)))
+    base = to_int(case.get("otp_base", otp_image.DEFAULT_BASE))
+    taps = taps or Taps(args.taps)
+
+    image_kind = case.get("image", "normal")
+    result = None
+    cycles = None
+    if image_kind == "unprogrammed":
+        codewords = otp_image.unprogrammed()
+        cfg = None
+    else:
+        cut = cut or open_cut(args)
+        cfg = config_from_case(case, cut.chains["shift_len"])
+        seed = seed_value(case.get("seed", "solve"), rng)
+        reseeds = reseeds_from_case(case, rng)
+        masks = masks_from_case(case)
+        cfg.reseed_count = len(reseeds)
+        cfg.mask_count = len(masks)
+        spec = RunSpec(cfg, seed, reseeds, masks)
+
+        started = time.time()
+        if case.get("signatures", True):
+            result = run_model(spec, taps, cut)
+            checkpoints, final = result.checkpoints, result.final
+        else:
+            checkpoints, final = [0] * cfg.num_ckpts, 0
+        log(f"{name}: model {time.time() - started:.1f} s")
+
+        goldens = list(checkpoints)
+        final_golden = final
+        for item in case.get("corrupt", []) or []:
+            flip = to_int(item.get("xor", 1))
+            if str(item["golden"]) == "final":
+                final_golden ^= flip
+            else:
+                goldens[to_int(item["golden"])] ^= flip
+        content = otp_image.ImageContent(cfg, seed, final_golden, goldens,
+                                         reseeds, masks)
+        codewords = otp_image.encode_image(otp_image.data_words(content))
+        cycles = {
+            "window":    window_cycles(cfg),
+            "sequencer": sequencer_cycles(cfg),
+            "run_wdog":  RUN_WDOG_RST,
+        }
+        cycles["slack"] = RUN_WDOG_RST - cycles["sequencer"] - max(cfg.part_rst_cycles, 1)
+
+    for item in case.get("errors", []) or []:
+        offset = otp_image.word_offset(item["word"], cfg or Config())
+        otp_image.inject(codewords, offset, [to_int(b) for b in item["bits"]])
+
+    image = {(base + n) & 0xFFFF: cw for n, cw in enumerate(codewords)}
+
+    def signatures(dcfg, dseed, dreseeds, dmasks):
+        same = (dcfg.to_words() == cfg.to_words() and dseed == seed
+                and dreseeds == reseeds and dmasks == masks)
+        if not same:
+            raise SystemExit("error: the image decodes to a different run "
+                             "than the case describes")
+        if result is None:
+            return checkpoints, final
+        return result.checkpoints, result.final
+
+    reading = otp_image.evaluate(image, base, signatures)
+    if not case.get("signatures", True) and reading.verdict == "pass":
+        raise SystemExit("error: a run without signatures cannot pass")
+    if not case.get("signatures", True):
+        reading.unchecked += ["verdict", "reason", "first_fail", "misr",
+                              "ckpt_buf", "final", "checkpoints"]
+
+    # -------------------------------------------------------------------------
+    # Files
+    # -------------------------------------------------------------------------
+    otp_image.write_hex(out / "otp.hex", codewords, base,
+                        header=[f"otp.hex : {name}", "ADDR_HEX CODEWORD_HEX"])
+    K = cfg.num_ckpts if cfg else 0
+    sig_checkpoints = result.checkpoints if result else []
+    sig_final = result.final if result else None
+    words = expected_words(reading, K, sig_checkpoints, sig_final)
+    write_expected_hex(out / "expected.hex", name, words)
+
+    expected = {
+        "case":        name,
+        "description": case.get("description", ""),
+        "otp_base":    base,
+        "image_words": len(codewords),
+        "config":      cfg.__dict__ if cfg else None,
+        "config_words": [f"{w:08x}" for w in cfg.to_words()] if cfg else None,
+        "seed":        hex64(seed) if cfg else None,
+        "reseeds":     [[p, hex64(s)] for p, s in reseeds] if cfg else [],
+        "masks":       [[p, f"{m:032x}"] for p, m in masks] if cfg else [],
+        "K":           K,
+        "checkpoints": [hex64(v) for v in sig_checkpoints],
+        "final":       hex64(sig_final),
+        "verdict":     reading.verdict,
+        "pass":        reading.verdict == "pass",
+        "reason":      reading.reason,
+        "reason_code": REASON_CODE[reading.reason],
+        "first_fail":  reading.first_fail,
+        "ckpt_count":  reading.ckpt_count,
+        "pat_done":    reading.pat_done,
+        "misr":        hex64(reading.misr),
+        "ckpt_buf":    {str(e): hex64(v) for e, v in sorted(reading.ckpt_buf.items())},
+        "ecc": {
+            "sec_count": reading.sec_count,
+            "sec_addr":  reading.sec_addr,
+            "ded_addr":  reading.ded_addr,
+        },
+        "cycles":      cycles,
+        "unchecked":   sorted(set(reading.unchecked)),
+        "notes":       reading.notes,
+    }
+    if result is not None:
+        P = cfg.pat_count
+        expected["misr_by_pattern"] = [hex64(v) for v in result.misr_by_pat]
+        expected["pins"] = result.pins if P <= 4096 else None
+        expected["toggle_rate"] = result.toggle_rate
+        expected["budget_percent"] = {0: 50.0, 1: 25.0, 2: 12.5, 3: 50.0}[cfg.eff_budget]
+        if case.get("write_stimulus") or P * cfg.shift_len <= STIMULUS_LIMIT:
+            write_stimulus(out / "stimulus.hex", result)
+    (out / "expected.json").write_text(json.dumps(expected, indent=1) + "\n")
+
+    check_intent(case, reading, cycles)
+    log(f"{name}: {reading.verdict} {reading.reason} K={K} "
+        f"sec={reading.sec_count} ded={reading.ded_addr} -> {out}")
+    return expected, result
+
+
+def check_intent(case, reading, cycles):
+    """The case states what it is for; the model must agree."""
+    intent = case.get("expect", {}) or {}
+    problems = []
+    for key in ("verdict", "reason", "first_fail", "ckpt_count"):
+        if key in intent and intent[key] != getattr(reading, key):
+            problems.append(f"{key} {getattr(reading, key)!r}, case says {intent[key]!r}")
+    if "sec_count" in intent and intent["sec_count"] != reading.sec_count:
+        problems.append(f"sec_count {reading.sec_count}, case says {intent['sec_count']}")
+    if intent.get("within_run_wdog") and (cycles is None or cycles["slack"] <= 0):
+        problems.append(f"cycle budget exceeded: {cycles}")
+    if problems:
+        raise SystemExit("error: " + "; ".join(problems))
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("cases", nargs="+")
+    parser.add_argument("--out", help="output folder (one case only)")
+    parser.add_argument("--taps", help="tap table JSON")
+    parser.add_argument("--netlist", default=str(FIXTURE / "cut_scan.v"))
+    parser.add_argument("--chains", default=str(FIXTURE / "chains.json"))
+    parser.add_argument("--synthetic-cut", type=int, metavar="MAX_LEN",
+                        help="use the synthetic CUT with chains up to MAX_LEN")
+    args = parser.parse_args(argv)
+    if args.out and len(args.cases) > 1:
+        parser.error("--out takes one case")
+    taps = Taps(args.taps)
+    cut = None
+    for name in args.cases:
+        case = load_case(name)
+        if case.get("image", "normal") != "unprogrammed" and cut is None:
+            cut = open_cut(args)
+        run_case(case, args, taps, cut)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

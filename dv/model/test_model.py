@@ -1,0 +1,579 @@
+# =============================================================================
+# test_model.py : self-tests of the reference model and OTP image
+# =============================================================================
+
+import itertools
+import os
+import pathlib
+import random
+import sys
+
+import galois
+import numpy as np
+import pytest
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+
+import nsn_model as nm                 # noqa: E402
+import nsn_run                         # noqa: E402
+import otp_image as otp                # noqa: E402
+from synth_cut import SynthCut         # noqa: E402
+
+TAPS_PATH = os.environ.get("NSN_TAPS") or str(nm.DEFAULT_TAPS)
+MIN_SEPARATION = 1 << 23
+TOGGLE_TARGETS = {0: 50.0, 1: 25.0, 2: 12.5}
+TOGGLE_TOLERANCE = 2.0
+
+
+@pytest.fixture(scope="module")
+def taps():
+    return nm.Taps(TAPS_PATH)
+
+
+def small_cfg(**fields):
+    cfg = nm.Config(pat_count=12, shift_len=16, ckpt_interval=4)
+    for key, value in fields.items():
+        setattr(cfg, key, value)
+    return cfg
+
+
+# =============================================================================
+# Ring generator and MISR polynomials
+# =============================================================================
+
+@pytest.mark.parametrize("width", [64, 16])
+def test_ring_step_matrix_primitive(taps, width):
+    feedback = taps.ring64_fb if width == 64 else taps.ring16_fb
+    matrix = galois.GF2(nm.step_matrix(feedback, width))
+    assert matrix.characteristic_poly().is_primitive()
+
+
+def test_ring_fast_step_matches_definition(taps):
+    ring = nm.Ring(taps.ring64_fb, taps.inj_stage, 64)
+    rng = random.Random(3)
+    for _ in range(500):
+        state = rng.getrandbits(64)
+        tester = rng.getrandbits(8)
+        expected = 0
+        for i in range(64):
+            bit = (state >> ((i - 1) % 64)) & 1
+            for j in range(64):
+                if (taps.ring64_fb[i] >> j) & 1:
+                    bit ^= (state >> j) & 1
+            expected |= bit << i
+        for k, stage in enumerate(taps.inj_stage):
+            expected ^= ((tester >> k) & 1) << stage
+        assert ring.step(state, tester) == expected
+
+
+@pytest.mark.parametrize("width,spec_poly", [(64, 0x1B), (16, 0x2D)])
+def test_misr_poly_primitive(taps, width, spec_poly):
+    poly = taps.misr_poly64 if width == 64 else taps.misr_poly16
+    assert poly & ((1 << width) - 1) == spec_poly
+    assert galois.Poly.Int((1 << width) | spec_poly).is_primitive()
+
+
+def test_sec_poly_primitive(taps):
+    assert galois.Poly.Int((1 << 32) | taps.sec_poly).is_primitive()
+
+
+def test_misr_step_definition(taps):
+    rng = random.Random(5)
+    poly = taps.misr_poly64
+    for _ in range(500):
+        m, d = rng.getrandbits(64), rng.getrandbits(64)
+        expected = ((m >> 63) ^ d) & 1
+        for i in range(1, 64):
+            bit = ((m >> (i - 1)) ^ ((m >> 63) & (poly >> i)) ^ (d >> i)) & 1
+            expected |= bit << i
+        assert nm.misr_step(m, d, poly) == expected
+
+
+def test_misr_period_is_maximal(taps):
+    # a primitive feedback polynomial gives period 2^64 - 1 from any state
+    order = (1 << 64) - 1
+    field = galois.GF(2**64, irreducible_poly=galois.Poly.Int((1 << 64) | taps.misr_poly64),
+                      verify=False)
+    x = field(2)
+    assert x ** order == field(1)
+    for factor in (3, 5, 17, 257, 641, 65537, 6700417):
+        assert x ** (order // factor) != field(1)
+
+
+def test_channel_separation(taps):
+    """Phase offsets of a sample of channels, by discrete logs in GF(2^64)."""
+    matrix = galois.GF2(nm.step_matrix(taps.ring64_fb, 64))
+    charpoly = matrix.characteristic_poly()
+    rows = []
+    row = galois.GF2.Zeros(64)
+    row[0] = 1
+    for _ in range(64):
+        rows.append(row.copy())
+        row = row @ matrix
+    kinv = np.linalg.inv(galois.GF2(np.array(rows)))
+    field = galois.GF(2**64, irreducible_poly=charpoly, primitive_element=2,
+                      verify=False)
+    sample = [0, 1, 15, 16, 63, 64, 100, 127]
+    values = []
+    for c in sample:
+        func = galois.GF2.Zeros(64)
+        for t in taps.psh_tap[c]:
+            func[t] ^= 1
+        coeff = func @ kinv
+        values.append(sum(int(coeff[i]) << i for i in range(64)))
+    logs = [int(v) for v in field(values).log()]
+    order = (1 << 64) - 1
+
+    assert all(v != 0 for v in values)
+
+    for a, b in itertools.combinations(range(len(sample)), 2):
+        delta = (logs[a] - logs[b]) % order
+        assert min(delta, order - delta) > MIN_SEPARATION, (sample[a], sample[b])
+
+
+def test_channel_log_matches_sequence(taps):
+    """Channel c's sequence is stage 0's sequence delayed by its log."""
+    matrix = galois.GF2(nm.step_matrix(taps.ring64_fb, 64))
+    ring = nm.Ring(taps.ring64_fb, taps.inj_stage, 64)
+    psh = nm.ByteMap(nm.rows_to_columns(nm.psh_rows(taps), 64))
+    # v_c = e_0 f(M), so channel c reads sum f_i r_i[0] over the next states
+    rows = []
+    row = galois.GF2.Zeros(64)
+    row[0] = 1
+    for _ in range(64):
+        rows.append(row.copy())
+        row = row @ matrix
+    krylov = galois.GF2(np.array(rows))
+    kinv = np.linalg.inv(krylov)
+    rng = random.Random(9)
+    for c in (0, 77):
+        func = galois.GF2.Zeros(64)
+        for t in taps.psh_tap[c]:
+            func[t] ^= 1
+        coeff = func @ kinv
+        for _ in range(20):
+            state = rng.getrandbits(64)
+            expected = (psh(state) >> c) & 1
+            value = 0
+            s = state
+            for i in range(64):
+                if coeff[i]:
+                    value ^= s & 1
+                s = ring.step(s)
+            assert value == expected
+
+
+# =============================================================================
+# SECDED
+# =============================================================================
+
+def test_hsiao_columns():
+    weight3 = sorted(sum(1 << b for b in bits)
+                     for bits in itertools.combinations(range(7), 3))
+    assert len(weight3) == 35
+    assert otp.COLUMNS == weight3[:32]
+
+
+def test_encoder_brute_force():
+    rng = random.Random(11)
+    columns = otp.COLUMNS + [1 << j for j in range(7)]
+    for _ in range(300):
+        data = rng.getrandbits(32)
+        valid = []
+        for check in range(128):
+            word = data | (check << 32)
+            syndrome = 0
+            for bit in range(39):
+                if (word >> bit) & 1:
+                    syndrome ^= columns[bit]
+            if syndrome == 0:
+                valid.append(word)
+        assert valid == [otp.encode(data)]
+
+
+def test_secded_corrects_every_single_error():
+    rng = random.Random(13)
+    for _ in range(200):
+        data = rng.getrandbits(32)
+        word = otp.encode(data)
+        assert otp.decode(word) == (data, "ok")
+        for bit in range(39):
+            assert otp.decode(word ^ (1 << bit)) == (data, "sec")
+
+
+def test_secded_flags_every_double_error():
+    rng = random.Random(17)
+    for _ in range(40):
+        data = rng.getrandbits(32)
+        word = otp.encode(data)
+        for a, b in itertools.combinations(range(39), 2):
+            assert otp.decode(word ^ (1 << a) ^ (1 << b))[1] == "ded"
+
+
+def test_all_zero_codeword_is_valid():
+    assert otp.decode(0) == (0, "ok")
+    assert otp.encode(0) == 0
+
+
+# =============================================================================
+# Gate and cap
+# =============================================================================
+
+def reference_kept(want, cap, s):
+    kept = 0
+    for k in range(nm.NUM_GROUPS):
+        count = 0
+        for m in range(16):
+            c = 16 * k + (s + m) % 16
+            if (want >> c) & 1:
+                count += 1
+                if count <= cap:
+                    kept |= 1 << c
+    return kept
+
+
+@pytest.mark.parametrize("budget", [0, 1, 2, 3])
+def test_gate_cap(taps, budget):
+    prpg = nm.Prpg(taps, budget)
+    cap = nm.GROUP_CAP[budget]
+    rng = random.Random(budget)
+    prpg.load(rng.getrandbits(64))
+    worst = 0
+    for step in range(3000):
+        ps = prpg.psh(prpg.r)
+        en = prpg.enables()
+        want = en & (ps ^ prpg.ch)
+        before = prpg.ch
+        expected = reference_kept(want, cap, prpg.s)
+        prpg.advance()
+        toggled = before ^ prpg.ch
+        assert toggled == expected
+        for k in range(nm.NUM_GROUPS):
+            count = nm.popcount((toggled >> (16 * k)) & 0xFFFF)
+            assert count <= cap
+            worst = max(worst, count)
+    if budget in (1, 2):
+        assert worst == cap     # the cap is reached, so the check has teeth
+
+
+def test_enable_terms(taps):
+    prpg = nm.Prpg(taps, 2)
+    rng = random.Random(21)
+    for _ in range(200):
+        g = rng.getrandbits(32)
+        prpg.g = g
+        en = prpg.enables()
+        for c, (a0, a1, b0, b1) in enumerate(taps.gate_tap):
+            a = ((g >> a0) ^ (g >> a1)) & 1
+            b = ((g >> b0) ^ (g >> b1)) & 1
+            assert (en >> c) & 1 == a & b
+
+
+def test_sec_lfsr_definition(taps):
+    rng = random.Random(23)
+    for _ in range(200):
+        g = rng.getrandbits(32)
+        expected = (g >> 31) & 1
+        for i in range(1, 32):
+            bit = ((g >> (i - 1)) ^ ((g >> 31) & (taps.sec_poly >> i))) & 1
+            expected |= bit << i
+        assert nm.sec_step(g, taps.sec_poly) == expected
+
+
+def test_toggle_rates(taps, capsys):
+    measured = {}
+    for budget, target in TOGGLE_TARGETS.items():
+        cfg = nm.Config(pat_count=1000, shift_len=64, budget=budget)
+        spec = nm.RunSpec(cfg, 0x0123456789ABCDEF)
+        stim = nm.generate_stimulus(spec, taps)
+        rate = 100.0 * stim.toggles.sum() / (nm.NUM_CHAINS * stim.toggles.size)
+        # the same figure from the loaded bits, adjacent stimulus bits
+        bits = stim.bits(0, cfg.pat_count + 1).reshape(-1, nm.NUM_CHAINS)
+        flips = np.concatenate([bits[:1], bits[1:] ^ bits[:-1]])
+        assert flips.sum() == stim.toggles.sum()
+        measured[target] = rate
+        assert abs(rate - target) <= TOGGLE_TOLERANCE, (target, rate)
+    with capsys.disabled():
+        print("\ntoggle rates, 1000 patterns of L = 64: " +
+              ", ".join(f"{t} % budget: {r:.2f} %" for t, r in measured.items()))
+
+
+# =============================================================================
+# Schedule
+# =============================================================================
+
+def test_ring_moves_l_steps_per_pattern(taps):
+    cfg = small_cfg(pat_count=6, shift_len=9)
+    seed = 0xDEADBEEF12345678
+    stim = nm.generate_stimulus(nm.RunSpec(cfg, seed, [(3, 0x55AA)]), taps)
+    ring = nm.Ring(taps.ring64_fb, taps.inj_stage, 64)
+    state = seed
+    for p in range(cfg.pat_count + 1):
+        if p == 3:
+            state = 0x55AA
+        assert stim.ring_at_load[p] == state
+        for _ in range(cfg.shift_len):
+            state = ring.step(state)
+
+
+def test_first_advance_from_reset(taps):
+    cfg = small_cfg(budget=0)
+    seed = 0x0F0F0F0F0F0F0F0F
+    stim = nm.generate_stimulus(nm.RunSpec(cfg, seed), taps)
+    prpg = nm.Prpg(taps, 0)
+    first = int.from_bytes(stim.channel[0, 0].tobytes(), "little")
+    # at 50 percent every wanted toggle is kept, so ch takes ps outright
+    assert first == prpg.psh(seed)
+
+
+@pytest.mark.parametrize("budget", [0, 1, 2])
+def test_reseeded_pattern_independent_of_history(taps, budget):
+    cfg = nm.Config(pat_count=40, shift_len=24, budget=budget)
+    a = nm.generate_stimulus(nm.RunSpec(cfg, 0x1111, [(20, 0xABCDEF)]), taps)
+    b = nm.generate_stimulus(nm.RunSpec(cfg, 0x2222, [(20, 0xABCDEF)]), taps)
+    assert np.array_equal(a.channel[20:], b.channel[20:])
+    assert a.ring_at_load[20:] == b.ring_at_load[20:]
+    assert not np.array_equal(a.channel[:20], b.channel[:20])
+
+
+def test_reseed_indep_cases(taps):
+    stims = []
+    for name in ("reseed_indep_a", "reseed_indep_b"):
+        case = nsn_run.load_case(name)
+        cfg = nsn_run.config_from_case(case, 32)
+        rng = random.Random(nm.to_int(case.get("rng_seed", 1)))
+        seed = nsn_run.seed_value(case["seed"], rng)
+        reseeds = nsn_run.reseeds_from_case(case, rng)
+        stims.append((seed, reseeds, nm.generate_stimulus(nm.RunSpec(cfg, seed, reseeds), taps)))
+    (seed_a, rs_a, a), (seed_b, rs_b, b) = stims
+    assert seed_a != seed_b and rs_a == rs_b and rs_a[0][0] == 20
+    assert np.array_equal(a.channel[20:], b.channel[20:])
+    assert not np.array_equal(a.channel[19], b.channel[19])
+
+
+def test_window_example():
+    cfg = nm.Config(div_sel=0, pre_settle=2, gap=1, post_settle=2,
+                    pulse_mode=[2, 2, 2, 2])
+    assert nm.window_cycles(cfg) == 18
+    cfg.pre_settle = 0
+    cfg.post_settle = 0
+    cfg.pulse_mode = [0, 1, 3, 1]
+    assert nm.window_cycles(cfg) == 2 + 1 + (1 + 1 + 1) + 1 + 1
+
+
+def test_tp_phase():
+    cfg = nm.Config(tp_bound=[10, 20, 30])
+    assert [cfg.tp_phase(p) for p in (0, 9, 10, 19, 20, 29, 30, 99)] == [0, 0, 1, 1, 2, 2, 3, 3]
+
+
+# =============================================================================
+# Whole run against an edge-by-edge simulation
+# =============================================================================
+
+def edge_by_edge(spec, taps, cut):
+    """Shifts every chain one edge at a time and compacts bit by bit."""
+    cfg = spec.cfg
+    P, L = cfg.pat_count, cfg.shift_len
+    stim = nm.generate_stimulus(spec, taps)
+    chains = {c["channel"]: [0] * len(c["flops"]) for c in cut.chains["channels"]}
+    order = [c["channel"] for c in cut.chains["channels"]]
+    m = 0
+    checkpoints = []
+    for phase in range(P + 1):
+        for k in range(L):
+            sample = 0
+            for c, flops in chains.items():
+                if flops:
+                    sample |= flops[-1] << c
+            ch = int.from_bytes(stim.channel[phase, k].tobytes(), "little")
+            for c, flops in chains.items():
+                if flops:
+                    flops.pop()
+                    flops.insert(0, (ch >> c) & 1)
+            if phase >= 1:
+                mask = cfg.static_mask
+                for rec_p, rec_m in spec.masks:
+                    if rec_p <= phase - 1:
+                        mask = cfg.static_mask | rec_m
+                sample &= ~mask & nm.MASK128
+                d = (sample ^ (sample >> 64)) & nm.MASK64
+                msb = m >> 63
+                new = (msb ^ d) & 1
+                for i in range(1, 64):
+                    new |= (((m >> (i - 1)) ^ (msb & (taps.misr_poly64 >> i)) ^ (d >> i)) & 1) << i
+                m = new
+        if phase >= 1 and cfg.ckpt_interval and phase % cfg.ckpt_interval == 0 \
+                and len(checkpoints) < cfg.num_ckpts:
+            checkpoints.append(m)
+        if phase < P:
+            state = np.array([[b] for c in order for b in chains[c]], dtype=bool)
+            ring = stim.ring_at_load[phase]
+            pins = {"i_xb_sel": np.array([cfg.xb_sel_word()]),
+                    "i_xb_rnd": np.array([ring & 0xFFFF]),
+                    "i_tp_en": np.array([cfg.tp_groups[cfg.tp_phase(phase)] if cfg.tp_enable else 0]),
+                    "i_tp_rnd": np.array([(ring >> 16) & 0xFF])}
+            new = cut.capture(state, cfg.pulses(), pins)[:, 0]
+            row = 0
+            for c in order:
+                n = len(chains[c])
+                chains[c] = [int(v) for v in new[row:row + n]]
+                row += n
+    return checkpoints, m
+
+
+def test_run_matches_edge_by_edge(taps):
+    cut = SynthCut(max_len=20)
+    cfg = nm.Config(pat_count=13, shift_len=22, ckpt_interval=4, budget=1,
+                    pulse_mode=[2, 1, 0, 2], tp_enable=1, tp_bound=[3, 6, 9],
+                    tp_groups=[1, 2, 4, 8], static_mask=(1 << 70) | (1 << 2))
+    spec = nm.RunSpec(cfg, 0x1234_5678_9ABC_DEF0, reseeds=[(5, 0x42)],
+                      masks=[(4, 1 << 9 | 1 << 100), (8, 0)])
+    result = nm.run_model(spec, taps, cut, block=5)
+    checkpoints, final = edge_by_edge(spec, taps, cut)
+    assert result.num_ckpts == 3
+    assert result.checkpoints == checkpoints
+    assert result.final == final
+    # masking, reseeding and capture all reach the signature
+    plain = nm.run_model(nm.RunSpec(cfg, spec.seed, spec.reseeds), taps, cut)
+    assert plain.final != result.final
+
+
+def test_checkpoint_count():
+    assert nm.Config(pat_count=64, ckpt_interval=8).num_ckpts == 8
+    assert nm.Config(pat_count=63, ckpt_interval=8).num_ckpts == 7
+    assert nm.Config(pat_count=64, ckpt_interval=0).num_ckpts == 0
+
+
+# =============================================================================
+# OTP image and verdict
+# =============================================================================
+
+def image_for(cfg, seed=0x1234, checkpoints=None, final=0x77, reseeds=(), masks=()):
+    checkpoints = checkpoints if checkpoints is not None else list(range(cfg.num_ckpts))
+    content = otp.ImageContent(cfg, seed, final, list(checkpoints), list(reseeds), list(masks))
+    return otp.encode_image(otp.data_words(content)), checkpoints, final
+
+
+def signatures_of(checkpoints, final):
+    return lambda *args: (checkpoints, final)
+
+
+def test_config_words_round_trip():
+    rng = random.Random(29)
+    for _ in range(100):
+        cfg = nm.Config(
+            pat_count=rng.randrange(1, 1 << 20), shift_len=rng.randrange(1, 1025),
+            div_sel=rng.randrange(4), budget=rng.randrange(4), comp_mode=rng.randrange(2),
+            ckpt_interval=rng.randrange(1 << 16), reseed_count=rng.randrange(1 << 16),
+            mask_count=rng.randrange(1 << 16), early_stop=rng.randrange(2),
+            tp_enable=rng.randrange(2), comp_mask_en=rng.randrange(2),
+            pulse_mode=[rng.randrange(4) for _ in range(4)], gap=rng.randrange(16),
+            pre_settle=rng.randrange(16), post_settle=rng.randrange(16),
+            soft_shifts=rng.randrange(1 << 16), part_rst_cycles=rng.randrange(1 << 16),
+            xb_sel=[rng.randrange(4) for _ in range(4)], comp_init_adv=rng.randrange(16),
+            static_mask=rng.getrandbits(128), tp_bound=[rng.randrange(1 << 20) for _ in range(3)],
+            tp_groups=[rng.randrange(256) for _ in range(4)])
+        assert nm.Config.from_words(cfg.to_words()) == cfg
+
+
+def test_descriptor_field_positions():
+    words = nm.Config(pat_count=5, shift_len=7, div_sel=2, budget=1, comp_mode=1,
+                      ckpt_interval=3, reseed_count=9, pulse_mode=[1, 2, 3, 0],
+                      gap=4, pre_settle=5, post_settle=6).to_words()
+    assert words[0] == 5
+    assert words[1] == 7 | (2 << 12) | (1 << 16) | (1 << 20)
+    assert words[2] == 3 | (9 << 16)
+    assert words[4] == 0b00111001 | (4 << 8) | (5 << 12) | (6 << 16)
+
+
+def test_image_layout_offsets():
+    cfg = nm.Config(pat_count=64, shift_len=32, ckpt_interval=8, reseed_count=2, mask_count=1)
+    assert otp.word_offset("desc3", cfg) == 3
+    assert otp.word_offset("ckpt0_lo", cfg) == 20
+    assert otp.word_offset("ckpt7_hi", cfg) == 35
+    assert otp.word_offset("reseed0_pat", cfg) == 36
+    assert otp.word_offset("reseed1_hi", cfg) == 41
+    assert otp.word_offset("mask0_w3", cfg) == 46
+    words, _, _ = image_for(cfg, reseeds=[(5, 1), (9, 2)], masks=[(3, 1 << 127)])
+    assert len(words) == 47
+    assert words[0] & nm.MASK32 == nm.DESC_MARKER
+
+
+def test_evaluate_pass_and_fails():
+    cfg = nm.Config(pat_count=16, shift_len=8, ckpt_interval=4)
+    words, ck, fin = image_for(cfg)
+    image = dict(enumerate(words))
+    assert otp.evaluate(image, 0, signatures_of(ck, fin)).verdict == "pass"
+
+    bad = list(ck)
+    bad[2] ^= 1
+    reading = otp.evaluate(image, 0, signatures_of(bad, fin))
+    assert (reading.reason, reading.first_fail, reading.ckpt_count) == ("CKPT_FAIL", 2, 4)
+    reading = otp.evaluate(image, 0, signatures_of(ck, fin ^ 1))
+    assert (reading.reason, reading.first_fail) == ("FINAL_FAIL", 4)
+
+    cfg.early_stop = 1
+    words, ck, fin = image_for(cfg)
+    reading = otp.evaluate(dict(enumerate(words)), 0, signatures_of(bad, fin))
+    assert (reading.reason, reading.first_fail, reading.ckpt_count) == ("CKPT_FAIL", 2, 3)
+
+
+def test_evaluate_ecc():
+    cfg = nm.Config(pat_count=16, shift_len=8, ckpt_interval=4)
+    words, ck, fin = image_for(cfg)
+    base = 0x100
+
+    single = list(words)
+    single[22] ^= 1 << 7
+    reading = otp.evaluate({base + n: w for n, w in enumerate(single)}, base, signatures_of(ck, fin))
+    assert (reading.verdict, reading.sec_count, reading.sec_addr) == ("pass", 1, base + 22)
+
+    double = list(words)
+    double[23] ^= 0b11
+    reading = otp.evaluate({base + n: w for n, w in enumerate(double)}, base, signatures_of(ck, fin))
+    assert (reading.reason, reading.ded_addr) == ("STREAM_DED", base + 23)
+
+    desc = list(words)
+    desc[3] ^= (1 << 4) | (1 << 35)
+    reading = otp.evaluate({base + n: w for n, w in enumerate(desc)}, base, signatures_of(ck, fin))
+    assert (reading.reason, reading.ded_addr, reading.ckpt_count) == ("DESC_DED", base + 3, 0)
+
+    reading = otp.evaluate({}, base, signatures_of(ck, fin))
+    assert (reading.reason, reading.sec_count, reading.ded_addr) == ("DESC_INVALID", 0, None)
+
+
+def test_hex_round_trip(tmp_path):
+    cfg = nm.Config(pat_count=16, shift_len=8, ckpt_interval=4)
+    words, _, _ = image_for(cfg)
+    path = tmp_path / "otp.hex"
+    otp.write_hex(path, words, 0x100, header=["test"])
+    assert otp.read_hex(path) == {0x100 + n: w for n, w in enumerate(words)}
+
+
+# =============================================================================
+# Test cases
+# =============================================================================
+
+CASES = ["keyon_n2", "keyon_n8", "reseed_indep_a", "reseed_indep_b",
+         "sec_error", "ded_golden", "ded_desc", "unprogrammed"]
+
+
+@pytest.mark.parametrize("name", CASES)
+def test_case_with_synthetic_cut(taps, name, tmp_path):
+    case = nsn_run.load_case(name)
+    args = nsn_run.argparse.Namespace(out=str(tmp_path), taps=TAPS_PATH, synthetic_cut=32,
+                                      netlist=None, chains=None)
+    expected, _ = nsn_run.run_case(case, args, taps, SynthCut(max_len=32), log=lambda *a: None)
+    for name in ("otp.hex", "expected.json", "expected.hex"):
+        assert (tmp_path / name).exists()
+    intent = case.get("expect", {})
+    assert intent, "every case states its expected verdict"
+    assert expected["verdict"] == intent["verdict"]
+    assert expected["reason"] == intent["reason"]
+
+
+def test_runtime_full_cycle_budget():
+    case = nsn_run.load_case("runtime_full")
+    cfg = nsn_run.config_from_case(case, 32)
+    cycles = nm.sequencer_cycles(cfg) + max(cfg.part_rst_cycles, 1)
+    assert cycles < nm.RUN_WDOG_RST, cycles
