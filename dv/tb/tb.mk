@@ -1,0 +1,187 @@
+# ============================================================================
+# tb.mk : top-level testbench build and test runs
+# ============================================================================
+#
+# Run from the repository root, for example
+#   make -f dv/tb/tb.mk tb-run TEST=keyon_n2
+#   make -f dv/tb/tb.mk tb-run TEST=keyon_n2 TB_SIM=team
+#   make -f dv/tb/tb.mk tb-all
+
+# ============================================================================
+# Settings
+# ============================================================================
+TB_DIR       ?= dv/tb
+TB_OUT       ?= build/tb
+TB_SIM       ?= verilator
+TB_SEED      ?= 1
+TB_RAND      ?= 0
+TB_JOBS      ?= 2
+PYTHON       ?= python3
+VERILATOR    ?= verilator
+MODEL_RUN    ?= dv/model/nsn_run.py
+
+# The fixture's own make file builds the netlist; the Makefile may have
+# included it already.
+ifeq ($(filter %dv/fixture/fixture.mk,$(MAKEFILE_LIST)),)
+include dv/fixture/fixture.mk
+endif
+
+TB_RTL_F     ?= rtl/nsn.f
+TB_CUT_SRCS  := dv/fixture/cells.v dv/fixture/rtl/nsn_cut_sram.sv $(FIXTURE_OUT)/cut_scan.v
+TB_SRCS      := $(addprefix $(TB_DIR)/,tb_pkg.sv tb_apb_bfm.sv tb_otp_bfm.sv tb_pwr_bfm.sv \
+                  tb_axi_idle.sv tb_clk_mon.sv tb_top.sv)
+TB_INCS      := $(wildcard $(TB_DIR)/tb_tests_*.svh)
+TB_RTL_SRCS  := $(shell sed -e 's/\#.*//' $(TB_RTL_F) 2>/dev/null)
+TB_ALL_SRCS  := $(TB_RTL_SRCS) $(TB_CUT_SRCS) $(TB_SRCS) $(TB_INCS)
+
+TB_TESTS     := keyon_n2 keyon_n8 pwrgood_vs_sm reseed_indep sec_error ded_golden \
+                ded_desc unprogrammed stale_otp reset_midshift rails
+
+# ============================================================================
+# Cases and options of each test
+# ============================================================================
+# A test names up to two model cases, taken as case 0 and case 1.
+TB_CASES_keyon_n2       := keyon_n2
+TB_CASES_keyon_n8       := keyon_n8
+TB_CASES_pwrgood_vs_sm  := keyon_n2
+TB_CASES_reseed_indep   := reseed_indep_a reseed_indep_b
+TB_CASES_sec_error      := sec_error
+TB_CASES_ded_golden     := ded_golden
+TB_CASES_ded_desc       := ded_desc
+TB_CASES_unprogrammed   := unprogrammed
+TB_CASES_stale_otp      := keyon_n2
+TB_CASES_reset_midshift := keyon_n2
+TB_CASES_rails          := keyon_n2
+TB_CASES_runtime        := runtime_full
+
+TB_ARGS_keyon_n8        := +OTP_LATENCY=5 +OTP_GRANT_PCT=60 +PWR_MODE=1 +PWR_DELAY=50
+TB_ARGS_reseed_indep    := +RESEED_PHASE=20
+TB_ARGS_stale_otp       := +OTP_LATENCY=9
+TB_ARGS_runtime         := +MAX_CYCLES=9200000
+
+# Tests of each feature area add themselves here
+include $(wildcard $(TB_DIR)/tests_*.mk)
+
+# Cases whose model output has no stimulus file
+TB_NO_STIM              += runtime_full unprogrammed
+
+# Every test resets all blocks first, so every test allows a random start.
+TB_RAND_TESTS           := $(TB_TESTS)
+
+tb_cases      = $(TB_CASES_$(1))
+tb_case_arg   = +OTP$(2)=$(TB_OUT)/$(1)/otp.hex +EXP$(2)=$(TB_OUT)/$(1)/expected.hex \
+                $(if $(filter $(1),$(TB_NO_STIM)),,+STIM$(2)=$(TB_OUT)/$(1)/stimulus.hex)
+tb_case_args  = $(if $(word 1,$(call tb_cases,$(1))),$(call tb_case_arg,$(word 1,$(call tb_cases,$(1))),0)) \
+                $(if $(word 2,$(call tb_cases,$(1))),$(call tb_case_arg,$(word 2,$(call tb_cases,$(1))),1))
+tb_case_files = $(foreach c,$(call tb_cases,$(1)),$(TB_OUT)/$(c)/expected.hex)
+
+# ============================================================================
+# Verilator builds: one for the tests, one with line coverage
+# ============================================================================
+TB_VL_FLAGS  := --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
+                --timescale 1ps/1ps --x-initial unique --x-assign unique \
+                --top-module tb_top -j $(TB_JOBS) -I$(TB_DIR)
+TB_VL_BIN    := $(TB_OUT)/vl/Vtb_top
+TB_COV_BIN   := $(TB_OUT)/vl_cov/Vtb_top
+
+$(TB_VL_BIN): $(TB_ALL_SRCS)
+	$(VERILATOR) $(TB_VL_FLAGS) -Mdir $(TB_OUT)/vl -o Vtb_top -f $(TB_RTL_F) \
+	  $(TB_CUT_SRCS) $(TB_SRCS) > $(TB_OUT)/vl_build.log 2>&1 || \
+	  { tail -40 $(TB_OUT)/vl_build.log; exit 1; }
+
+$(TB_COV_BIN): $(TB_ALL_SRCS)
+	$(VERILATOR) $(TB_VL_FLAGS) --coverage-line -Mdir $(TB_OUT)/vl_cov -o Vtb_top \
+	  -f $(TB_RTL_F) $(TB_CUT_SRCS) $(TB_SRCS) > $(TB_OUT)/vl_cov_build.log 2>&1 || \
+	  { tail -40 $(TB_OUT)/vl_cov_build.log; exit 1; }
+
+$(TB_OUT)/tb_files.f: $(TB_RTL_F) $(TB_DIR)/tb.mk | $(TB_OUT)
+	{ echo "+incdir+$(TB_DIR)"; sed -e 's/\#.*//' $(TB_RTL_F); \
+	  for f in $(TB_CUT_SRCS) $(TB_SRCS); do echo $$f; done; } \
+	  | grep -v '^ *$$' > $@
+
+$(TB_OUT):
+	mkdir -p $@
+
+# ============================================================================
+# Scan fixture and model cases
+# ============================================================================
+$(TB_OUT)/%/expected.hex: dv/tests/cases/%.yaml $(MODEL_RUN) $(FIXTURE_OUT)/cut_scan.v
+	mkdir -p $(TB_OUT)/$*
+	$(PYTHON) $(MODEL_RUN) $* --out $(TB_OUT)/$* > $(TB_OUT)/$*/model.log 2>&1 || \
+	  { tail -20 $(TB_OUT)/$*/model.log; exit 1; }
+
+# ============================================================================
+# Runs
+# ============================================================================
+ifndef TEAM_SIM_RUN
+include tools/sim.mk
+endif
+
+TB_RUN_DIR    = $(TB_OUT)/run/$(TB_SIM)$(if $(filter 1,$(TB_RAND)),-rand)/$(TEST)
+TB_PLUSARGS   = +TEST=$(TEST) $(call tb_case_args,$(TEST)) $(TB_ARGS_$(TEST)) $(TB_EXTRA)
+TB_VL_RAND    = $(if $(filter 1,$(TB_RAND)),+verilator+rand+reset+2 +verilator+seed+$(TB_SEED),)
+
+.PHONY: tb-build tb-build-cov tb-run tb-cov tb-all tb-all-team tb-rand tb-rand-team tb-long tb-cov-all \
+        tb-clean
+
+tb-build: $(TB_VL_BIN)
+
+tb-build-cov: $(TB_COV_BIN)
+
+tb-run: $(call tb_case_files,$(TEST)) $(if $(filter team,$(TB_SIM)),$(TB_OUT)/tb_files.f,$(TB_VL_BIN))
+	@test -n "$(TEST)" || { echo "TEST is not set"; exit 1; }
+	mkdir -p $(TB_RUN_DIR)
+ifeq ($(TB_SIM),team)
+	$(TB_DIR)/run_test.sh $(TEST) $(TB_RUN_DIR)/sim.log -- \
+	  $(TEAM_SIM_RUN) $(if $(filter 1,$(TB_RAND)),$(TEAM_SIM_RAND)) $(TB_PLUSARGS)
+else
+	$(TB_DIR)/run_test.sh $(TEST) $(TB_RUN_DIR)/sim.log -- \
+	  $(TB_VL_BIN) +verilator+seed+$(TB_SEED) $(TB_VL_RAND) $(TB_PLUSARGS)
+endif
+
+tb-cov: $(call tb_case_files,$(TEST)) $(TB_COV_BIN)
+	mkdir -p $(TB_OUT)/cov
+	$(TB_DIR)/run_test.sh $(TEST) $(TB_OUT)/cov/$(TEST).log -- \
+	  $(TB_COV_BIN) +verilator+seed+$(TB_SEED) +verilator+coverage+file+$(TB_OUT)/cov/$(TEST).dat \
+	  $(TB_PLUSARGS)
+
+# Runs a list of tests (1) through a target (2) with settings (3). A failure
+# listed in known_issues.txt under the suite's key (4) or "all" is reported
+# and does not fail the suite.
+TB_KNOWN := $(TB_DIR)/known_issues.txt
+
+define tb_suite
+@failed=""; known=""; for t in $(1); do \
+	  listed=0; grep -Eq "^$$t +($(4)|all) " $(TB_KNOWN) && listed=1; \
+	  if $(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk $(2) TEST=$$t $(3); then \
+	    [ $$listed -eq 0 ] || echo "XPASS $$t: listed in $(TB_KNOWN)"; \
+	  elif [ $$listed -eq 1 ]; then known="$$known $$t"; \
+	  else failed="$$failed $$t"; fi; \
+	done; \
+	[ -z "$$known" ] || echo "KNOWN ISSUES:$$known"; \
+	if [ -n "$$failed" ]; then echo "FAILED:$$failed"; exit 1; fi
+endef
+
+tb-all:
+	$(call tb_suite,$(TB_TESTS),tb-run,,$(TB_SIM))
+
+tb-all-team:
+	$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk tb-all TB_SIM=team
+
+tb-rand-team:
+	$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk tb-rand TB_SIM=team
+
+tb-rand:
+	$(call tb_suite,$(TB_RAND_TESTS),tb-run,TB_RAND=1,$(TB_SIM)-rand)
+
+tb-long:
+	$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk tb-run TEST=runtime
+
+tb-cov-all:
+	-$(call tb_suite,$(TB_TESTS),tb-cov,,verilator)
+	verilator_coverage --write-info $(TB_OUT)/cov/merged.info $(TB_OUT)/cov/*.dat
+	verilator_coverage --annotate $(TB_OUT)/cov/annotated $(TB_OUT)/cov/*.dat > /dev/null
+	$(PYTHON) $(TB_DIR)/tb_cov_summary.py $(TB_OUT)/cov/merged.info | tee $(TB_OUT)/cov/summary.txt
+
+tb-clean:
+	rm -rf $(TB_OUT)

@@ -1,0 +1,155 @@
+// ============================================================================
+// tb_pkg.sv : testbench constants, register map and SECDED
+// ============================================================================
+
+`timescale 1ps / 1ps
+
+package tb_pkg;
+
+  // ==========================================================================
+  // Timing
+  // ==========================================================================
+  localparam int unsigned CLK_PERIOD_PS = 2604;
+  localparam int unsigned CLK_HALF_PS = CLK_PERIOD_PS / 2;
+  localparam int unsigned TCK_PERIOD_PS = 20000;
+  localparam int unsigned DRIVE_SKEW_PS = 300;
+
+  // ==========================================================================
+  // Register map (byte offsets)
+  // ==========================================================================
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_CTRL = 12'h004;
+  localparam logic [11:0] REG_STATUS = 12'h008;
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h00C;
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h010;
+  localparam logic [11:0] REG_START_WDOG = 12'h020;
+  localparam logic [11:0] REG_RUN_WDOG = 12'h024;
+  localparam logic [11:0] REG_MARKER = 12'h040;
+  localparam logic [11:0] REG_CFG0 = 12'h040;
+  localparam logic [11:0] REG_SEED_LO = 12'h080;
+  localparam logic [11:0] REG_SEED_HI = 12'h084;
+  localparam logic [11:0] REG_GOLDEN_LO = 12'h088;
+  localparam logic [11:0] REG_GOLDEN_HI = 12'h08C;
+  localparam logic [11:0] REG_GOLDEN_EN = 12'h090;
+  localparam logic [11:0] REG_MISR_LO = 12'h0A0;
+  localparam logic [11:0] REG_MISR_HI = 12'h0A4;
+  localparam logic [11:0] REG_FIRST_FAIL = 12'h0A8;
+  localparam logic [11:0] REG_CKPT_COUNT = 12'h0AC;
+  localparam logic [11:0] REG_ECC_SEC_COUNT = 12'h0B0;
+  localparam logic [11:0] REG_ECC_SEC_ADDR = 12'h0B4;
+  localparam logic [11:0] REG_ECC_DED_ADDR = 12'h0B8;
+  localparam logic [11:0] REG_PAT_DONE = 12'h0BC;
+  localparam logic [11:0] REG_CKPT_BUF = 12'h100;
+  localparam logic [11:0] REG_UNMAPPED = 12'h0FC;
+
+  localparam logic [31:0] IDCODE_VAL = 32'h1A5B_1001;
+  localparam logic [31:0] MARKER_VAL = 32'h4E53_4E31;
+  localparam int unsigned CKPT_BUF_ENTRIES = 32;
+
+  // CTRL bits
+  localparam int unsigned CTRL_START = 0;
+  localparam int unsigned CTRL_ABORT = 1;
+  localparam int unsigned CTRL_CFG_SRC = 2;
+
+  // STATUS fields
+  localparam int unsigned ST_BUSY = 0;
+  localparam int unsigned ST_DONE = 1;
+  localparam int unsigned ST_PASS = 2;
+  localparam int unsigned ST_REASON_LSB = 4;
+  localparam int unsigned ST_STATE_LSB = 8;
+  localparam int unsigned ST_SEC_SEEN = 13;
+  localparam int unsigned ST_DED_SEEN = 14;
+  localparam int unsigned ST_SOURCE_LSB = 16;
+
+  // Key-on states
+  localparam logic [2:0] STATE_IDLE = 3'd0;
+  localparam logic [2:0] STATE_DONE = 3'd6;
+  localparam logic [2:0] STATE_RECOVER = 3'd7;
+
+  // Start sources, in the order the start events are listed
+  localparam logic [1:0] SOURCE_PWR_GOOD = 2'd0;
+  localparam logic [1:0] SOURCE_SM = 2'd1;
+  localparam logic [1:0] SOURCE_APB = 2'd2;
+
+  // Rails as {pass, fail}
+  localparam logic [1:0] RAILS_PASS = 2'b10;
+  localparam logic [1:0] RAILS_FAIL = 2'b01;
+
+  // Verdict reasons
+  localparam logic [3:0] REASON_NONE = 4'd0;
+  localparam logic [3:0] REASON_CKPT_FAIL = 4'd1;
+  localparam logic [3:0] REASON_FINAL_FAIL = 4'd2;
+  localparam logic [3:0] REASON_DESC_DED = 4'd3;
+  localparam logic [3:0] REASON_STREAM_DED = 4'd4;
+  localparam logic [3:0] REASON_ABORT = 4'd5;
+  localparam logic [3:0] REASON_START_WDOG = 4'd6;
+  localparam logic [3:0] REASON_RUN_WDOG = 4'd7;
+  localparam logic [3:0] REASON_NO_GOLDEN = 4'd8;
+  localparam logic [3:0] REASON_DESC_INVALID = 4'd9;
+
+  // ==========================================================================
+  // Error reporting
+  // ==========================================================================
+  // Checks report and count without stopping, so that one run shows every
+  // finding. The test ends with $fatal when the count is nonzero.
+  int unsigned tb_errors = 0;
+
+  function automatic void tb_error(input string message);
+    $display("ERROR: %0t ps: %s", $time, message);
+    tb_errors++;
+  endfunction
+
+  // ==========================================================================
+  // OTP image
+  // ==========================================================================
+  localparam int unsigned OTP_WORDS = 65536;
+  localparam int unsigned OFS_DESC_FIRST = 1;
+  localparam int unsigned OFS_DESC_LAST = 15;
+  localparam int unsigned OFS_SEED_LO = 16;
+  localparam int unsigned OFS_GOLDEN_LO = 18;
+
+  // Readable bits of configuration words 1 to 15
+  function automatic logic [31:0] cfg_word_mask(input int unsigned n);
+    unique case (n)
+      1:          return 32'h000F_FFFF;
+      2:          return 32'h0013_37FF;
+      3:          return 32'hFFFF_FFFF;
+      4:          return 32'h0007_FFFF;
+      5:          return 32'h000F_FFFF;
+      6:          return 32'hFFFF_FFFF;
+      7:          return 32'h0000_0FFF;
+      12, 13, 14: return 32'h000F_FFFF;
+      default:    return 32'hFFFF_FFFF;
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // Hsiao (39, 32) check bits
+  // ==========================================================================
+  // Columns are the weight-three 7-bit values in increasing order.
+  function automatic logic [6:0] hsiao_column(input int unsigned bit_index);
+    int unsigned found;
+    found = 0;
+    for (int unsigned value = 0; value < 128; value++) begin
+      if ($countones(value[6:0]) == 3) begin
+        if (found == bit_index) begin
+          return value[6:0];
+        end
+        found++;
+      end
+    end
+    return 7'd0;
+  endfunction
+
+  function automatic logic [38:0] hsiao_encode(input logic [31:0] data);
+    logic [6:0] check;
+    check = '0;
+    for (int unsigned b = 0; b < 32; b++) begin
+      if (data[b]) begin
+        check ^= hsiao_column(b);
+      end
+    end
+    return {check, data};
+  endfunction
+
+endpackage
