@@ -31,11 +31,15 @@ TB_CUT_SRCS  := dv/fixture/cells.v dv/fixture/rtl/nsn_cut_sram.sv $(FIXTURE_OUT)
 TB_SRCS      := $(addprefix $(TB_DIR)/,tb_pkg.sv tb_apb_bfm.sv tb_otp_bfm.sv tb_pwr_bfm.sv \
                   tb_axi_idle.sv tb_clk_mon.sv tb_top.sv)
 TB_INCS      := $(wildcard $(TB_DIR)/tb_tests_*.svh)
+TB_TESTS     := keyon_n2 keyon_n8 pwrgood_vs_sm reseed_indep sec_error ded_golden \
+                ded_desc unprogrammed stale_otp reset_midshift rails
+
+# Tests, sources and cases of each feature area add themselves here
+include $(wildcard $(TB_DIR)/tests_*.mk)
+
 TB_RTL_SRCS  := $(shell sed -e 's/\#.*//' $(TB_RTL_F) 2>/dev/null)
 TB_ALL_SRCS  := $(TB_RTL_SRCS) $(TB_CUT_SRCS) $(TB_SRCS) $(TB_INCS)
 
-TB_TESTS     := keyon_n2 keyon_n8 pwrgood_vs_sm reseed_indep sec_error ded_golden \
-                ded_desc unprogrammed stale_otp reset_midshift rails
 
 # ============================================================================
 # Cases and options of each test
@@ -58,9 +62,6 @@ TB_ARGS_keyon_n8        := +OTP_LATENCY=5 +OTP_GRANT_PCT=60 +PWR_MODE=1 +PWR_DEL
 TB_ARGS_reseed_indep    := +RESEED_PHASE=20
 TB_ARGS_stale_otp       := +OTP_LATENCY=9
 TB_ARGS_runtime         := +MAX_CYCLES=9200000
-
-# Tests of each feature area add themselves here
-include $(wildcard $(TB_DIR)/tests_*.mk)
 
 # Cases whose model output has no stimulus file
 TB_NO_STIM              += runtime_full unprogrammed
