@@ -14,7 +14,6 @@ import numpy as np
 
 NUM_CHAINS     = 128
 RING_W         = 64
-MISR_W         = 64
 GROUP_SIZE     = 16
 NUM_GROUPS     = NUM_CHAINS // GROUP_SIZE
 SEC_W          = 32
@@ -23,7 +22,6 @@ NUM_DOMAINS    = 4
 TP_PHASES      = 4
 CKPT_ENTRIES   = 32
 DESC_MARKER    = 0x4E53_4E31
-START_WDOG_RST = 4_000_000
 RUN_WDOG_RST   = 9_500_000
 
 MASK16  = (1 << 16) - 1
@@ -135,13 +133,6 @@ def ring_rows(feedback, width):
             for i in range(width)]
 
 
-def step_matrix(feedback, width):
-    """Ring step matrix as a width x width numpy 0/1 array, r_next = M r."""
-    rows = ring_rows(feedback, width)
-    return np.array([[(rows[i] >> j) & 1 for j in range(width)]
-                     for i in range(width)], dtype=np.uint8)
-
-
 def apply_rows(rows, vector):
     out = 0
     for i, row in enumerate(rows):
@@ -219,14 +210,6 @@ class Ring:
 
     def step(self, state, tester_in=0):
         return self.step_map(state) ^ self.inject_map[tester_in & 0xFF]
-
-    def step_slow(self, state, tester_in=0):
-        out = 0
-        for i, row in enumerate(self.rows):
-            out |= (popcount(state & row) & 1) << i
-        for k, stage in enumerate(self.inject):
-            out ^= ((tester_in >> k) & 1) << stage
-        return out
 
 
 # =============================================================================
@@ -321,8 +304,9 @@ class Prpg:
 
 @dataclass
 class Config:
-    pat_count:       int = 1
-    shift_len:       int = 1
+    """Configuration record; defaults are the register reset values."""
+    pat_count:       int = 0
+    shift_len:       int = 0
     div_sel:         int = 0
     budget:          int = 0
     comp_mode:       int = 0
@@ -332,13 +316,13 @@ class Config:
     early_stop:      int = 0
     tp_enable:       int = 0
     comp_mask_en:    int = 0
-    pulse_mode:      list = field(default_factory=lambda: [2, 2, 2, 2])
-    gap:             int = 1
-    pre_settle:      int = 2
-    post_settle:     int = 2
+    pulse_mode:      list = field(default_factory=lambda: [0, 0, 0, 0])
+    gap:             int = 0
+    pre_settle:      int = 0
+    post_settle:     int = 0
     soft_shifts:     int = 64
     part_rst_cycles: int = 16
-    xb_sel:          list = field(default_factory=lambda: [2, 2, 2, 2])
+    xb_sel:          list = field(default_factory=lambda: [0, 0, 0, 0])
     comp_init_adv:   int = 0
     static_mask:     int = 0
     tp_bound:        list = field(default_factory=lambda: [0, 0, 0])
@@ -535,7 +519,9 @@ def generate_stimulus(spec, taps):
     channel = bytearray()
     toggles = np.zeros((P + 1, L), dtype=np.int32)
     ring_at_load = []
-    tester = spec.tester_in if cfg.comp_mode else None
+    tester = None
+    if cfg.comp_mode:
+        tester = spec.tester_in or (lambda phase, index: 0)
     index = 0
 
     prpg.load(spec.seed)
@@ -565,6 +551,14 @@ def check_reseeds(reseeds, pat_count):
     for pattern, _ in reseeds:
         if not (1 <= pattern <= pat_count - 1) or pattern <= last:
             raise ValueError(f"reseed at pattern {pattern} out of order or range")
+        last = pattern
+
+
+def check_masks(masks, pat_count):
+    last = -1
+    for pattern, _ in masks:
+        if not (0 <= pattern <= pat_count - 1) or pattern <= last:
+            raise ValueError(f"mask record at pattern {pattern} out of order or range")
         last = pattern
 
 
@@ -693,7 +687,8 @@ def run_model(spec, taps, cut, block=256):
     stimulus = generate_stimulus(spec, taps)
     pins = pattern_pins(cfg, stimulus)
     pulses = cfg.pulses()
-    masks = sorted(spec.masks)
+    masks = list(spec.masks)
+    check_masks(masks, P)
     tcodes = tcode_matrix(taps)
     poly = taps.misr_poly64
     K, C = cfg.num_ckpts, cfg.ckpt_interval

@@ -24,12 +24,20 @@ expected.hex   the same values for $readmemh, 64-bit words, 16 digits:
                  8  ECC_SEC_COUNT
                  9  ECC_SEC_ADDR, bit 63 valid
                 10  ECC_DED_ADDR, bit 63 valid
-                11  check mask, bit n set when word n must be compared
+                11  check mask: bit n (2 to 10) set when word n must match
+                    the register after the run, bit 12 set when CKPT_BUF
+                    entry j mod 32 must hold the last checkpoint j written
                 12  number of checkpoint words that follow
                 13+ checkpoint signature j = 0 to K - 1
+               Words 0 and 1 are model values for reference.
 stimulus.hex   channel register after every stimulus advance, one line
                "PHASE ADVANCE VALUE" in hex (written for short runs or on
                request)
+tester_so.hex  tester outputs per unload sample, "PATTERN SAMPLE VALUE"
+               for the unload of each pattern (same condition)
+tester_in.hex  compression mode only: the tester input byte of every ring
+               step, "PHASE STEP VALUE", mask-code and initialization
+               advances first
 """
 
 import argparse
@@ -39,14 +47,15 @@ import random
 import sys
 import time
 
+import numpy as np
 import yaml
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
 import otp_image                                        # noqa: E402
-from nsn_model import (Config, REASON_CODE, REPO_ROOT, RUN_WDOG_RST,  # noqa: E402
-                       RunSpec, Taps, run_model, sequencer_cycles,
-                       to_int, window_cycles)
+from nsn_model import (BUDGET_PCT, Config, REASON_CODE,  # noqa: E402
+                       REPO_ROOT, RUN_WDOG_RST, RunSpec, Taps, run_model,
+                       sequencer_cycles, to_int, window_cycles)
 
 CASES_DIR = REPO_ROOT / "dv" / "tests" / "cases"
 FIXTURE   = REPO_ROOT / "build" / "fixture"
@@ -58,6 +67,7 @@ PULSE_CODE  = {"none": 0, "single": 1, "double": 2}
 XB_CODE     = {"zero": 0, "one": 1, "random": 2}
 HEX_WORDS   = ["K", "final", "verdict", "reason", "first_fail", "ckpt_count",
                "pat_done", "misr", "sec_count", "sec_addr", "ded_addr"]
+CHECKED_WORDS = HEX_WORDS[2:]
 STIMULUS_LIMIT = 1 << 16
 
 
@@ -164,6 +174,12 @@ def open_cut(args):
 # Outputs
 # =============================================================================
 
+def config_json(cfg):
+    fields = dict(cfg.__dict__)
+    fields["static_mask"] = f"{cfg.static_mask:032x}"
+    return fields
+
+
 def hex64(value):
     return None if value is None else f"{value:016x}"
 
@@ -185,8 +201,10 @@ def expected_words(reading, K, checkpoints, final):
     }
     check = 0
     for n, name in enumerate(HEX_WORDS):
-        if name not in reading.unchecked and values[name] is not None:
+        if name in CHECKED_WORDS and name not in reading.unchecked:
             check |= 1 << n
+    if checkpoints and "ckpt_buf" not in reading.unchecked:
+        check |= 1 << (len(HEX_WORDS) + 1)
     words = [values[name] or 0 for name in HEX_WORDS]
     return words + [check, len(checkpoints)] + list(checkpoints)
 
@@ -209,6 +227,20 @@ def write_stimulus(path, result):
             for k in range(channel.shape[1]):
                 value = int.from_bytes(channel[phase, k].tobytes(), "little")
                 f.write(f"{phase:05x} {k:03x} {value:032x}\n")
+
+
+def write_rows(path, table, digits):
+    with open(path, "w") as f:
+        for row in range(table.shape[0]):
+            for column in range(table.shape[1]):
+                f.write(f"{row:05x} {column:03x} {int(table[row, column]):0{digits}x}\n")
+
+
+def tester_inputs(case, cfg):
+    """Tester input bytes per shift phase, one per ring step of the phase."""
+    steps = (2 if cfg.comp_mask_en else 0) + cfg.init_advances + cfg.shift_len
+    rng = np.random.default_rng(to_int(case.get("tester_in_seed", 1)))
+    return rng.integers(0, 256, (cfg.pat_count + 1, steps), dtype=np.uint8)
 
 
 # =============================================================================
@@ -238,6 +270,10 @@ def run_case(case, args, taps=None, cut=None, log=print):
         cfg.reseed_count = len(reseeds)
         cfg.mask_count = len(masks)
         spec = RunSpec(cfg, seed, reseeds, masks)
+        tester_table = None
+        if cfg.comp_mode:
+            tester_table = tester_inputs(case, cfg)
+            spec.tester_in = lambda phase, index: int(tester_table[phase, index])
 
         started = time.time()
         if case.get("signatures", True):
@@ -304,7 +340,7 @@ def run_case(case, args, taps=None, cut=None, log=print):
         "description": case.get("description", ""),
         "otp_base":    base,
         "image_words": len(codewords),
-        "config":      cfg.__dict__ if cfg else None,
+        "config":      config_json(cfg) if cfg else None,
         "config_words": [f"{w:08x}" for w in cfg.to_words()] if cfg else None,
         "seed":        hex64(seed) if cfg else None,
         "reseeds":     [[p, hex64(s)] for p, s in reseeds] if cfg else [],
@@ -335,9 +371,12 @@ def run_case(case, args, taps=None, cut=None, log=print):
         expected["misr_by_pattern"] = [hex64(v) for v in result.misr_by_pat]
         expected["pins"] = result.pins if P <= 4096 else None
         expected["toggle_rate"] = result.toggle_rate
-        expected["budget_percent"] = {0: 50.0, 1: 25.0, 2: 12.5, 3: 50.0}[cfg.eff_budget]
+        expected["budget_percent"] = BUDGET_PCT[cfg.eff_budget]
         if case.get("write_stimulus") or P * cfg.shift_len <= STIMULUS_LIMIT:
             write_stimulus(out / "stimulus.hex", result)
+            write_rows(out / "tester_so.hex", result.tester_so, 2)
+            if tester_table is not None:
+                write_rows(out / "tester_in.hex", tester_table, 2)
     (out / "expected.json").write_text(json.dumps(expected, indent=1) + "\n")
 
     check_intent(case, reading, cycles)

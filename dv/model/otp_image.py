@@ -16,8 +16,7 @@ The image starts at base address 0x0100 unless the case sets otp_base.
 
 from dataclasses import dataclass, field
 
-from nsn_model import (CKPT_ENTRIES, Config, DESC_MARKER, MASK32, MASK64,
-                       REASON_CODE)
+from nsn_model import CKPT_ENTRIES, Config, DESC_MARKER, MASK32
 
 DATA_W     = 32
 CHECK_W    = 7
@@ -237,6 +236,7 @@ def evaluate(image, base, signatures=None):
         out.sec_addr = base + max(n for n in secs if n <= limit) if out.sec_count else None
         if any(n > limit for n in secs):
             out.unchecked += ["sec_count", "sec_addr"]
+        out.unchecked.append("ckpt_buf")
         out.notes.append("run ends before the token request")
         return out
     out.seed = words[16] | (words[17] << 32)
@@ -342,7 +342,3 @@ def evaluate(image, base, signatures=None):
     if stop is not None and any(n > DESC_END for n in secs):
         out.unchecked += ["sec_count", "sec_addr"]
     return out
-
-
-def reason_code(name):
-    return REASON_CODE[name]

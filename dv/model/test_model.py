@@ -3,6 +3,7 @@
 # =============================================================================
 
 import itertools
+import json
 import os
 import pathlib
 import random
@@ -44,8 +45,19 @@ def small_cfg(**fields):
 @pytest.mark.parametrize("width", [64, 16])
 def test_ring_step_matrix_primitive(taps, width):
     feedback = taps.ring64_fb if width == 64 else taps.ring16_fb
-    matrix = galois.GF2(nm.step_matrix(feedback, width))
-    assert matrix.characteristic_poly().is_primitive()
+    poly = nm.charpoly_gf2(nm.ring_rows(feedback, width), width)
+    assert poly is not None
+    assert galois.Poly.Int(poly).is_primitive()
+
+
+@pytest.mark.parametrize("width,low", [(64, 0x1B), (16, 0x2D), (16, 0x2B)])
+def test_charpoly_of_known_ring(width, low):
+    # a Galois-form register has its feedback polynomial as charpoly
+    feedback = [0] * width
+    for i in range(1, width):
+        if (low >> i) & 1:
+            feedback[i] = 1 << (width - 1)
+    assert nm.charpoly_gf2(nm.ring_rows(feedback, width), width) == (1 << width) | low
 
 
 def test_ring_fast_step_matches_definition(taps):
@@ -89,78 +101,129 @@ def test_misr_step_definition(taps):
         assert nm.misr_step(m, d, poly) == expected
 
 
+FACTORS_2_64_1 = (3, 5, 17, 257, 641, 65537, 6700417)
+
+
+def gf_mul(a, b, poly, width):
+    out = 0
+    while b:
+        if b & 1:
+            out ^= a
+        b >>= 1
+        a <<= 1
+        if a >> width:
+            a ^= poly
+    return out
+
+
+def gf_pow(a, n, poly, width):
+    out = 1
+    while n:
+        if n & 1:
+            out = gf_mul(out, a, poly, width)
+        a = gf_mul(a, a, poly, width)
+        n >>= 1
+    return out
+
+
+def gf_log(h, poly, width=64, factors=FACTORS_2_64_1):
+    """log base x of h, Pohlig-Hellman with baby-step giant-step."""
+    order = (1 << width) - 1
+    residues = []
+    for q in factors:
+        gq = gf_pow(2, order // q, poly, width)
+        hq = gf_pow(h, order // q, poly, width)
+        m = int(q ** 0.5) + 1
+        table = {}
+        value = 1
+        for j in range(m):
+            table.setdefault(value, j)
+            value = gf_mul(value, gq, poly, width)
+        step = gf_pow(gq, q - m, poly, width)
+        gamma = hq
+        for i in range(m + 1):
+            if gamma in table:
+                residues.append((i * m + table[gamma]) % q)
+                break
+            gamma = gf_mul(gamma, step, poly, width)
+        else:
+            raise AssertionError("no discrete log")
+    log = 0
+    for q, r in zip(factors, residues):
+        rest = order // q
+        log = (log + r * rest * pow(rest, -1, q)) % order
+    return log
+
+
 def test_misr_period_is_maximal(taps):
-    # a primitive feedback polynomial gives period 2^64 - 1 from any state
+    poly = (1 << 64) | taps.misr_poly64
     order = (1 << 64) - 1
-    field = galois.GF(2**64, irreducible_poly=galois.Poly.Int((1 << 64) | taps.misr_poly64),
-                      verify=False)
-    x = field(2)
-    assert x ** order == field(1)
-    for factor in (3, 5, 17, 257, 641, 65537, 6700417):
-        assert x ** (order // factor) != field(1)
+    product = 1
+    for q in FACTORS_2_64_1:
+        product *= q
+        assert gf_pow(2, order // q, poly, 64) != 1
+    assert product == order
+    assert gf_pow(2, order, poly, 64) == 1
 
 
-def test_channel_separation(taps):
-    """Phase offsets of a sample of channels, by discrete logs in GF(2^64)."""
-    matrix = galois.GF2(nm.step_matrix(taps.ring64_fb, 64))
-    charpoly = matrix.characteristic_poly()
-    rows = []
-    row = galois.GF2.Zeros(64)
-    row[0] = 1
-    for _ in range(64):
-        rows.append(row.copy())
-        row = row @ matrix
-    kinv = np.linalg.inv(galois.GF2(np.array(rows)))
-    field = galois.GF(2**64, irreducible_poly=charpoly, primitive_element=2,
-                      verify=False)
-    sample = [0, 1, 15, 16, 63, 64, 100, 127]
-    values = []
-    for c in sample:
-        func = galois.GF2.Zeros(64)
-        for t in taps.psh_tap[c]:
-            func[t] ^= 1
-        coeff = func @ kinv
-        values.append(sum(int(coeff[i]) << i for i in range(64)))
-    logs = [int(v) for v in field(values).log()]
+def test_gf_log_against_galois():
+    # a small field, so that galois answers quickly
+    poly = (1 << 16) | 0x2D
+    field = galois.GF(2**16, irreducible_poly=galois.Poly.Int(poly),
+                      primitive_element=2, verify=False)
+    for value in (1, 2, 3, 0x1234, 0xFFFF, 0x8001):
+        assert gf_log(value, poly, 16, (3, 5, 17, 257)) == int(field(value).log())
+
+
+def krylov_rows(taps):
+    """Row vectors e_0 M^i, i = 0 to 63."""
+    columns = nm.rows_to_columns(nm.ring_rows(taps.ring64_fb, 64), 64)
+    rows = [1]
+    for _ in range(63):
+        rows.append(nm.apply_rows(columns, rows[-1]))
+    return rows
+
+
+def test_channel_separation(taps, capsys):
+    """Phase of every channel against stage 0, by discrete logs."""
+    poly = nm.charpoly_gf2(nm.ring_rows(taps.ring64_fb, 64), 64)
+    krylov = krylov_rows(taps)
+    phases = []
+    for row in nm.psh_rows(taps):
+        coeff = nm.solve_gf2(krylov, row)
+        log = gf_log(coeff, poly)
+        assert gf_pow(2, log, poly, 64) == coeff
+        phases.append(log)
     order = (1 << 64) - 1
+    ordered = sorted(phases)
+    gaps = [b - a for a, b in zip(ordered, ordered[1:])]
+    gaps.append(order - ordered[-1] + ordered[0])
+    assert min(gaps) > MIN_SEPARATION
+    with capsys.disabled():
+        print(f"\nminimum channel separation {min(gaps)} ring steps "
+              f"(2^{np.log2(float(min(gaps))):.1f}) over all 128 channels")
+    report = json.loads(pathlib.Path(TAPS_PATH).read_text()).get("_checks", {})
+    if "min_channel_separation" in report:
+        assert report["min_channel_separation"] == min(gaps)
 
-    assert all(v != 0 for v in values)
 
-    for a, b in itertools.combinations(range(len(sample)), 2):
-        delta = (logs[a] - logs[b]) % order
-        assert min(delta, order - delta) > MIN_SEPARATION, (sample[a], sample[b])
-
-
-def test_channel_log_matches_sequence(taps):
-    """Channel c's sequence is stage 0's sequence delayed by its log."""
-    matrix = galois.GF2(nm.step_matrix(taps.ring64_fb, 64))
+def test_channel_phase_matches_sequence(taps):
+    """Channel c reads stage 0 of the states its phase polynomial selects."""
+    krylov = krylov_rows(taps)
     ring = nm.Ring(taps.ring64_fb, taps.inj_stage, 64)
     psh = nm.ByteMap(nm.rows_to_columns(nm.psh_rows(taps), 64))
-    # v_c = e_0 f(M), so channel c reads sum f_i r_i[0] over the next states
-    rows = []
-    row = galois.GF2.Zeros(64)
-    row[0] = 1
-    for _ in range(64):
-        rows.append(row.copy())
-        row = row @ matrix
-    krylov = galois.GF2(np.array(rows))
-    kinv = np.linalg.inv(krylov)
     rng = random.Random(9)
-    for c in (0, 77):
-        func = galois.GF2.Zeros(64)
-        for t in taps.psh_tap[c]:
-            func[t] ^= 1
-        coeff = func @ kinv
+    for c in (0, 77, 127):
+        coeff = nm.solve_gf2(krylov, nm.psh_rows(taps)[c])
         for _ in range(20):
             state = rng.getrandbits(64)
-            expected = (psh(state) >> c) & 1
             value = 0
             s = state
             for i in range(64):
-                if coeff[i]:
+                if (coeff >> i) & 1:
                     value ^= s & 1
                 s = ring.step(s)
-            assert value == expected
+            assert value == (psh(state) >> c) & 1
 
 
 # =============================================================================
@@ -351,6 +414,24 @@ def test_reseed_indep_cases(taps):
     assert not np.array_equal(a.channel[19], b.channel[19])
 
 
+def test_compression_pattern_depends_on_its_own_inputs(taps):
+    cfg = nm.Config(pat_count=6, shift_len=10, comp_mode=1, budget=2,
+                    comp_mask_en=1, comp_init_adv=3)
+    steps = 2 + 3 + 10
+    rng = np.random.default_rng(4)
+    first = rng.integers(0, 256, (7, steps))
+    second = rng.integers(0, 256, (7, steps))
+    second[3] = first[3]
+    runs = []
+    for table in (first, second):
+        spec = nm.RunSpec(cfg, 0x77, tester_in=lambda p, i, t=table: int(t[p, i]))
+        runs.append(nm.generate_stimulus(spec, taps))
+    assert np.array_equal(runs[0].channel[3], runs[1].channel[3])
+    assert not np.array_equal(runs[0].channel[2], runs[1].channel[2])
+    # the budget reads as 50 percent, so the channels follow the shifter
+    assert runs[0].toggles.sum() > 0.4 * nm.NUM_CHAINS * runs[0].toggles.size
+
+
 def test_window_example():
     cfg = nm.Config(div_sel=0, pre_settle=2, gap=1, post_settle=2,
                     pulse_mode=[2, 2, 2, 2])
@@ -359,6 +440,32 @@ def test_window_example():
     cfg.post_settle = 0
     cfg.pulse_mode = [0, 1, 3, 1]
     assert nm.window_cycles(cfg) == 2 + 1 + (1 + 1 + 1) + 1 + 1
+
+
+def test_sequencer_cycles_against_timeline():
+    for divide, soft, L, P in ((0, 3, 5, 4), (1, 2, 7, 3), (2, 4, 3, 5), (0, 0, 4, 2)):
+        cfg = nm.Config(pat_count=P, shift_len=L, div_sel=divide, soft_shifts=soft,
+                        pre_settle=3, gap=2, post_settle=0, pulse_mode=[1, 0, 2, 1])
+        programmed = nm.DIVIDE[divide]
+        t = 0           # load advance of pattern 0
+        edge = 0
+        for phase in range(P + 1):
+            for k in range(L):
+                t += 1 if k == 0 and phase == 0 else 0
+                n = programmed
+                if edge < soft:
+                    n = max(8, programmed)
+                elif edge < 2 * soft:
+                    n = max(4, programmed)
+                edge += 1
+                if k < L - 1:
+                    t += n
+            if phase < P:
+                t += nm.window_cycles(cfg)
+        assert nm.sequencer_cycles(cfg) == t + 2
+        # the pattern period stays within (L + 8) N once soft start is over
+        if nm.window_cycles(cfg) <= 9 * programmed:
+            assert (L - 1) * programmed + nm.window_cycles(cfg) <= (L + 8) * programmed
 
 
 def test_tp_phase():
@@ -577,3 +684,18 @@ def test_runtime_full_cycle_budget():
     cfg = nsn_run.config_from_case(case, 32)
     cycles = nm.sequencer_cycles(cfg) + max(cfg.part_rst_cycles, 1)
     assert cycles < nm.RUN_WDOG_RST, cycles
+
+
+def test_cases_with_fixture(taps, tmp_path):
+    netlist = nsn_run.FIXTURE / "cut_scan.v"
+    chains = nsn_run.FIXTURE / "chains.json"
+    assert netlist.exists() and chains.exists(), "build the fixture first"
+    from cut_sim import CutSim
+    cut = CutSim(str(netlist), str(chains))
+    for name in ("keyon_n2", "keyon_n8", "sec_error"):
+        case = nsn_run.load_case(name)
+        args = nsn_run.argparse.Namespace(out=str(tmp_path / name), taps=TAPS_PATH,
+                                          synthetic_cut=None, netlist=None, chains=None)
+        expected, result = nsn_run.run_case(case, args, taps, cut, log=lambda *a: None)
+        assert expected["verdict"] == case["expect"]["verdict"]
+        assert result.num_ckpts == expected["K"] > 0
