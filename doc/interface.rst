@@ -543,8 +543,9 @@ and the run ends with CKPT_FAIL.
 
 The sequencer shifts at N = 8 for soft_shifts shift edges, then at N = 4
 for soft_shifts shift edges, then at the programmed divide. A soft_shifts
-of 0 skips the soft start. A step never makes the divide larger than the
-programmed one.
+of 0 skips the soft start. The divide in force is never smaller than the
+programmed one, so with N = 4 programmed the steps run at 8, then 4, and
+with N = 8 the whole run shifts at 8.
 
 8.5 Watchdogs
 -------------
@@ -582,7 +583,8 @@ K is the checkpoint count (section 7.3), R is reseed_count and M is
 mask_count. The descriptor is valid when the marker matches, pat_count is
 nonzero and shift_len is nonzero. An invalid descriptor or a double-bit
 error in any of words 0 to 17 ends the run at once with fail, before the
-token is requested. An unprogrammed OTP reads as all-zero codewords, which
+token is requested, with reason DESC_INVALID or DESC_DED. When both apply,
+DESC_DED is reported. An unprogrammed OTP reads as all-zero codewords, which
 decode without error, so the marker check is what makes it fail.
 
 9.2 SECDED
