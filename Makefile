@@ -1,0 +1,98 @@
+# ============================================================================
+# Makefile : lint, test, elab and sign-off targets
+# ============================================================================
+
+ROOT    := $(CURDIR)
+BUILD   := $(ROOT)/build
+SEED    ?= 1
+PYTHON  ?= python3
+export TMPDIR ?= /tmp
+
+include tools/tools.mk
+include dv/fixture/fixture.mk
+include dv/tb/tb.mk
+-include dv/formal/formal.mk
+include dv/mutants/mutants.mk
+include $(wildcard dv/model/*.mk)
+
+.PHONY: all lint test elab coverage formal mutants synth pnr clean \
+        lint-verilator lint-slang unit unit-% regs-check model-test taps-check
+
+all: lint test elab
+
+# ============================================================================
+# Lint: every shipped build in Verilator and slang
+# ============================================================================
+SHIPPED_BUILDS := nsn_top:rtl/nsn.f nsn_pwr_arb:rtl/nsn_pwr_arb.f
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@set -e; for b in $(SHIPPED_BUILDS); do \
+	  top=$${b%%:*}; list=$${b#*:}; \
+	  echo "verilator lint $$top"; \
+	  verilator --lint-only -Wall rtl/lint.vlt -f $$list --top-module $$top; \
+	done
+
+lint-slang:
+	@set -e; for b in $(SHIPPED_BUILDS); do \
+	  top=$${b%%:*}; list=$${b#*:}; \
+	  echo "slang $$top"; \
+	  slang --quiet -Werror -f $$list --top $$top; \
+	done
+
+# ============================================================================
+# Tests
+# ============================================================================
+UNIT_TBS := $(sort $(basename $(notdir $(wildcard dv/unit/tb_*.f))))
+
+# Top-level tests in the four-state simulator, from a random two-state start,
+# and in Verilator
+test: taps-check regs-check unit model-test fixture-check tb-all-team tb-rand-team tb-all
+
+unit: $(addprefix unit-,$(UNIT_TBS))
+
+# A unit test passes only with exit status 0 and its own PASS line
+unit-%: regs-check
+	@mkdir -p $(BUILD)/unit
+	@$(UNIT_SIM) -f dv/unit/$*.f --top $* --seed $(SEED) -I$(BUILD)/unit \
+	  > $(BUILD)/unit/$*.log 2>&1; rc=$$?; \
+	if [ $$rc -ne 0 ] || ! grep -q "^PASS $*" $(BUILD)/unit/$*.log; then \
+	  tail -20 $(BUILD)/unit/$*.log; echo "FAIL $*"; exit 1; fi; echo "PASS $*"
+
+# Register header against the register map of the specification
+regs-check:
+	@mkdir -p $(BUILD)/unit
+	@gcc -O2 -Wall -Werror -Isw -o $(BUILD)/unit/test_regs_header dv/unit/test_regs_header.c
+	@$(BUILD)/unit/test_regs_header doc/interface.rst --emit-sv $(BUILD)/unit/nsn_regs.svh
+
+# Reference-model self-tests
+model-test:
+	cd dv/model && $(PYTHON) -m pytest -q -p no:cacheprovider test_model.py
+
+# Tap tables regenerate to the committed files
+taps-check:
+	$(PYTHON) rtl/gen/nsn_gen_taps.py --check
+
+# ============================================================================
+# Design check
+# ============================================================================
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(ELAB_CHECK) -f rtl/nsn.f > $(BUILD)/elab/elab.log 2>&1 || \
+	  (cat $(BUILD)/elab/elab.log; exit 1)
+	@cat $(BUILD)/elab/elab.log
+
+# Line and branch coverage of the top-level tests in Verilator
+COVERAGE_MIN ?= 90
+
+coverage: tb-cov-all
+	@awk -v min=$(COVERAGE_MIN) '/^total/ { found = 1; \
+	  if ($$3 + 0 < min || $$6 + 0 < min) { \
+	    printf "FAIL coverage: lines %s %%, branches %s %%, target %s %%\n", $$3, $$6, min; exit 1 } \
+	  printf "PASS coverage: lines %s %%, branches %s %%\n", $$3, $$6 } \
+	  END { if (!found) { print "FAIL coverage: no total line"; exit 1 } }' \
+	  $(TB_OUT)/cov/summary.txt
+
+clean:
+	rm -rf $(BUILD)
