@@ -3,20 +3,20 @@
 // ============================================================================
 
 module nsn_clkgate (
-  input  logic i_clk,
-  input  logic i_en,
-  input  logic i_test_en,
-  output logic o_gclk
+    input  logic i_clk,
+    input  logic i_en,
+    input  logic i_test_en,
+    output logic o_gclk
 );
 
 `ifdef SYNTHESIS
   // Kept by name, the flow must not size or remove it
   (* dont_touch = "true" *)
   ICGx1_ASAP7_75t_R u_icg (
-    .CLK (i_clk),
-    .ENA (i_en),
-    .SE  (i_test_en),
-    .GCLK(o_gclk)
+      .CLK (i_clk),
+      .ENA (i_en),
+      .SE  (i_test_en),
+      .GCLK(o_gclk)
   );
 `else
   logic en_latch;

@@ -7,44 +7,44 @@ package nsn_pkg;
   // ==========================================================================
   // Sizes
   // ==========================================================================
-  localparam int unsigned NUM_CHAINS    = 128;
-  localparam int unsigned RING_W        = 64;
-  localparam int unsigned MISR_W        = 64;
-  localparam int unsigned NUM_DOMAINS   = 4;
-  localparam int unsigned TESTER_W      = 8;
-  localparam int unsigned GROUP_SIZE    = 16;
-  localparam int unsigned NUM_GROUPS    = NUM_CHAINS / GROUP_SIZE;
-  localparam int unsigned SEC_LFSR_W    = 32;
-  localparam int unsigned LEN_W         = 11;  // shift length 1 to 1,024
-  localparam int unsigned PAT_W         = 20;  // pattern count and index
-  localparam int unsigned CNT16_W       = 16;
-  localparam int unsigned CKPT_ENTRIES  = 32;
-  localparam int unsigned CKPT_IDX_W    = $clog2(CKPT_ENTRIES);
-  localparam int unsigned XB_CLASSES    = 4;
-  localparam int unsigned XB_RND_W      = 16;
-  localparam int unsigned TP_GROUPS     = 8;
-  localparam int unsigned TP_PHASES     = 4;
-  localparam int unsigned TP_RND_W      = 8;
-  localparam int unsigned OTP_ADDR_W    = 16;
-  localparam int unsigned OTP_DATA_W    = 32;
-  localparam int unsigned OTP_ECC_W     = 7;
-  localparam int unsigned OTP_CW_W      = OTP_DATA_W + OTP_ECC_W;
-  localparam int unsigned APB_ADDR_W    = 12;
-  localparam int unsigned APB_DATA_W    = 32;
-  localparam int unsigned REASON_W      = 4;
-  localparam int unsigned WDOG_W        = 32;
+  localparam int unsigned NUM_CHAINS = 128;
+  localparam int unsigned RING_W = 64;
+  localparam int unsigned MISR_W = 64;
+  localparam int unsigned NUM_DOMAINS = 4;
+  localparam int unsigned TESTER_W = 8;
+  localparam int unsigned GROUP_SIZE = 16;
+  localparam int unsigned NUM_GROUPS = NUM_CHAINS / GROUP_SIZE;
+  localparam int unsigned SEC_LFSR_W = 32;
+  localparam int unsigned LEN_W = 11;  // shift length 1 to 1,024
+  localparam int unsigned PAT_W = 20;  // pattern count and index
+  localparam int unsigned CNT16_W = 16;
+  localparam int unsigned CKPT_ENTRIES = 32;
+  localparam int unsigned CKPT_IDX_W = $clog2(CKPT_ENTRIES);
+  localparam int unsigned XB_CLASSES = 4;
+  localparam int unsigned XB_RND_W = 16;
+  localparam int unsigned TP_GROUPS = 8;
+  localparam int unsigned TP_PHASES = 4;
+  localparam int unsigned TP_RND_W = 8;
+  localparam int unsigned OTP_ADDR_W = 16;
+  localparam int unsigned OTP_DATA_W = 32;
+  localparam int unsigned OTP_ECC_W = 7;
+  localparam int unsigned OTP_CW_W = OTP_DATA_W + OTP_ECC_W;
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned REASON_W = 4;
+  localparam int unsigned WDOG_W = 32;
 
   // ==========================================================================
   // OTP image
   // ==========================================================================
-  localparam logic [OTP_DATA_W-1:0] DESC_MARKER   = 32'h4E53_4E31;
-  localparam int unsigned           DESC_WORDS    = 16;
-  localparam int unsigned           OFS_SEED      = 16;
-  localparam int unsigned           OFS_GOLDEN    = 18;
-  localparam int unsigned           OFS_STREAMS   = 20;
-  localparam int unsigned           RESEED_WORDS  = 3;
-  localparam int unsigned           GOLDEN_WORDS  = 2;
-  localparam int unsigned           MASKREC_WORDS = 5;
+  localparam logic [OTP_DATA_W-1:0] DESC_MARKER = 32'h4E53_4E31;
+  localparam int unsigned DESC_WORDS = 16;
+  localparam int unsigned OFS_SEED = 16;
+  localparam int unsigned OFS_GOLDEN = 18;
+  localparam int unsigned OFS_STREAMS = 20;
+  localparam int unsigned RESEED_WORDS = 3;
+  localparam int unsigned GOLDEN_WORDS = 2;
+  localparam int unsigned MASKREC_WORDS = 5;
 
   // ==========================================================================
   // Encodings
@@ -75,17 +75,17 @@ package nsn_pkg;
 
   // Verdict reasons, first cause kept
   typedef enum logic [REASON_W-1:0] {
-    RSN_NONE          = 4'd0,
-    RSN_CKPT_FAIL     = 4'd1,
-    RSN_FINAL_FAIL    = 4'd2,
-    RSN_DESC_DED      = 4'd3,
-    RSN_STREAM_DED    = 4'd4,
-    RSN_ABORT         = 4'd5,
-    RSN_START_WDOG    = 4'd6,
-    RSN_RUN_WDOG      = 4'd7,
-    RSN_NO_GOLDEN     = 4'd8,
-    RSN_DESC_INVALID  = 4'd9,
-    RSN_RESET         = 4'd10
+    RSN_NONE         = 4'd0,
+    RSN_CKPT_FAIL    = 4'd1,
+    RSN_FINAL_FAIL   = 4'd2,
+    RSN_DESC_DED     = 4'd3,
+    RSN_STREAM_DED   = 4'd4,
+    RSN_ABORT        = 4'd5,
+    RSN_START_WDOG   = 4'd6,
+    RSN_RUN_WDOG     = 4'd7,
+    RSN_NO_GOLDEN    = 4'd8,
+    RSN_DESC_INVALID = 4'd9,
+    RSN_RESET        = 4'd10
   } reason_e;
 
   // Run start source
@@ -163,18 +163,18 @@ package nsn_pkg;
   // Descriptor words 1 to 15 to the record; compression forces 50 percent
   function automatic cfg_t cfg_from_words(input cfg_words_t w);
     cfg_t c;
-    c                 = '0;
-    c.pat_count       = w[1][PAT_W-1:0];
-    c.shift_len       = w[2][LEN_W-1:0];
-    c.div_sel         = div_e'(w[2][13:12]);
-    c.budget          = w[2][20] ? BUDGET_50 : budget_e'(w[2][17:16]);
-    c.comp_mode       = w[2][20];
-    c.ckpt_interval   = w[3][15:0];
-    c.reseed_count    = w[3][31:16];
-    c.mask_count      = w[4][15:0];
-    c.early_stop      = w[4][16];
-    c.tp_enable       = w[4][17];
-    c.comp_mask_en    = w[4][18];
+    c               = '0;
+    c.pat_count     = w[1][PAT_W-1:0];
+    c.shift_len     = w[2][LEN_W-1:0];
+    c.div_sel       = div_e'(w[2][13:12]);
+    c.budget        = w[2][20] ? BUDGET_50 : budget_e'(w[2][17:16]);
+    c.comp_mode     = w[2][20];
+    c.ckpt_interval = w[3][15:0];
+    c.reseed_count  = w[3][31:16];
+    c.mask_count    = w[4][15:0];
+    c.early_stop    = w[4][16];
+    c.tp_enable     = w[4][17];
+    c.comp_mask_en  = w[4][18];
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       c.pulse_mode[d] = pulse_e'(w[5][2*d+:2]);
     end
@@ -184,15 +184,15 @@ package nsn_pkg;
     c.soft_shifts     = w[6][15:0];
     c.part_rst_cycles = w[6][31:16];
     for (int k = 0; k < XB_CLASSES; k++) begin
-      c.xb_sel[k]     = xb_sel_e'(w[7][2*k+:2]);
+      c.xb_sel[k] = xb_sel_e'(w[7][2*k+:2]);
     end
-    c.comp_init_adv   = w[7][11:8];
-    c.static_mask     = {w[11], w[10], w[9], w[8]};
+    c.comp_init_adv = w[7][11:8];
+    c.static_mask   = {w[11], w[10], w[9], w[8]};
     for (int q = 0; q < TP_PHASES - 1; q++) begin
-      c.tp_bound[q]   = w[12+q][PAT_W-1:0];
+      c.tp_bound[q] = w[12+q][PAT_W-1:0];
     end
     for (int q = 0; q < TP_PHASES; q++) begin
-      c.tp_groups[q]  = w[15][8*q+:8];
+      c.tp_groups[q] = w[15][8*q+:8];
     end
     return c;
   endfunction
@@ -202,14 +202,14 @@ package nsn_pkg;
     logic [OTP_DATA_W-1:0] w;
     w = '0;
     unique case (n)
-      1: w[PAT_W-1:0] = c.pat_count;
+      1:          w[PAT_W-1:0] = c.pat_count;
       2: begin
         w[LEN_W-1:0] = c.shift_len;
         w[13:12]     = c.div_sel;
         w[17:16]     = c.budget;
         w[20]        = c.comp_mode;
       end
-      3: w = {c.reseed_count, c.ckpt_interval};
+      3:          w = {c.reseed_count, c.ckpt_interval};
       4: begin
         w[15:0] = c.mask_count;
         w[16]   = c.early_stop;
@@ -224,20 +224,20 @@ package nsn_pkg;
         w[15:12] = c.pre_settle;
         w[19:16] = c.post_settle;
       end
-      6: w = {c.part_rst_cycles, c.soft_shifts};
+      6:          w = {c.part_rst_cycles, c.soft_shifts};
       7: begin
         for (int k = 0; k < XB_CLASSES; k++) begin
           w[2*k+:2] = c.xb_sel[k];
         end
         w[11:8] = c.comp_init_adv;
       end
-      8:  w = c.static_mask[31:0];
-      9:  w = c.static_mask[63:32];
-      10: w = c.static_mask[95:64];
-      11: w = c.static_mask[127:96];
+      8:          w = c.static_mask[31:0];
+      9:          w = c.static_mask[63:32];
+      10:         w = c.static_mask[95:64];
+      11:         w = c.static_mask[127:96];
       12, 13, 14: w[PAT_W-1:0] = c.tp_bound[n-12];
-      15: w = c.tp_groups;
-      default: w = '0;
+      15:         w = c.tp_groups;
+      default:    w = '0;
     endcase
     return w;
   endfunction

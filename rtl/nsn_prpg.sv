@@ -18,7 +18,7 @@ module nsn_prpg
     input  logic                     i_comp_mode,
     input  logic      [TESTER_W-1:0] i_tester_si,     // registered tester inputs
     // seed stream
-    input  logic                     i_flush,       // no run: shadow emptied, stream may drop
+    input  logic                     i_flush,         // no run: shadow emptied, stream may drop
     input  logic                     i_seed_valid,
     input  seed_rec_t                i_seed,
     output logic                     o_seed_ready,
@@ -153,8 +153,9 @@ module nsn_prpg
 
   // seed stream handshake
   a_seed_hold :
-  assert property (i_seed_valid && !o_seed_ready && !i_flush |=>
-                   (i_seed_valid && $stable(i_seed)) || i_flush);
+  assert property (i_seed_valid && !o_seed_ready && !i_flush |=> (i_seed_valid && $stable(
+      i_seed
+  )) || i_flush);
 
   a_shadow_fill :
   assert property (!shadow_valid_r && !seed_take |=> !shadow_valid_r);

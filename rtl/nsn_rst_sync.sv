@@ -5,9 +5,9 @@
 // The one place where a reset acts asynchronously: the pin must reach the
 // flops of the block while i_clk may not be running yet.
 module nsn_rst_sync (
-  input  logic i_clk,
-  input  logic i_rst_n,
-  output logic o_rst_n
+    input  logic i_clk,
+    input  logic i_rst_n,
+    output logic o_rst_n
 );
 
   logic meta_r;

@@ -3,13 +3,13 @@
 // ============================================================================
 
 module nsn_sync #(
-  parameter int unsigned WIDTH     = 1,
-  parameter logic        RESET_VAL = 1'b0
+    parameter int unsigned WIDTH     = 1,
+    parameter logic        RESET_VAL = 1'b0
 ) (
-  input  logic             i_clk,
-  input  logic             i_rst_n,
-  input  logic [WIDTH-1:0] i_d,
-  output logic [WIDTH-1:0] o_q
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic [WIDTH-1:0] i_d,
+    output logic [WIDTH-1:0] o_q
 );
 
   logic [WIDTH-1:0] meta_r;

@@ -47,19 +47,19 @@ module nsn_tpx
   // ==========================================================================
   // Registers
   // ==========================================================================
-  logic [    XB_RND_W-1:0] xb_rnd_r;
-  logic [   TP_GROUPS-1:0] tp_en_r;
-  logic [    TP_RND_W-1:0] tp_rnd_r;
+  logic [ XB_RND_W-1:0] xb_rnd_r;
+  logic [TP_GROUPS-1:0] tp_en_r;
+  logic [ TP_RND_W-1:0] tp_rnd_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      xb_rnd_r    <= '0;
-      tp_en_r     <= '0;
-      tp_rnd_r    <= '0;
+      xb_rnd_r <= '0;
+      tp_en_r  <= '0;
+      tp_rnd_r <= '0;
     end else if (!i_test_mode) begin
-      xb_rnd_r    <= '0;
-      tp_en_r     <= '0;
-      tp_rnd_r    <= '0;
+      xb_rnd_r <= '0;
+      tp_en_r  <= '0;
+      tp_rnd_r <= '0;
     end else begin
       if (i_pat_load) begin
         xb_rnd_r <= i_ring[XB_RND_LSB+:XB_RND_W];

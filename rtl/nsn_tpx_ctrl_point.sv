@@ -3,12 +3,12 @@
 // ============================================================================
 
 module nsn_tpx_ctrl_point #(
-  parameter bit OR_TYPE = 1'b0
+    parameter bit OR_TYPE = 1'b0
 ) (
-  input  logic i_d,
-  input  logic i_en,
-  input  logic i_rnd,
-  output logic o_q
+    input  logic i_d,
+    input  logic i_en,
+    input  logic i_rnd,
+    output logic o_q
 );
 
   logic active;

@@ -3,11 +3,11 @@
 // ============================================================================
 
 module nsn_tpx_obs_point #(
-  parameter int unsigned WIDTH = 4
+    parameter int unsigned WIDTH = 4
 ) (
-  input  logic             i_clk,
-  input  logic [WIDTH-1:0] i_nodes,
-  output logic             o_q
+    input  logic             i_clk,
+    input  logic [WIDTH-1:0] i_nodes,
+    output logic             o_q
 );
 
   logic obs_r;

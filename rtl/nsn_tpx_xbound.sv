@@ -5,11 +5,11 @@
 module nsn_tpx_xbound
   import nsn_pkg::*;
 (
-  input  logic    i_d,
-  input  logic    i_tm,
-  input  xb_sel_e i_sel,
-  input  logic    i_rnd,
-  output logic    o_q
+    input  logic    i_d,
+    input  logic    i_tm,
+    input  xb_sel_e i_sel,
+    input  logic    i_rnd,
+    output logic    o_q
 );
 
   logic bound;
