@@ -1,0 +1,77 @@
+# ============================================================================
+# formal.mk : proofs and assertion testbenches of the formal set
+# ============================================================================
+#
+# From the repository root: make formal, or make -f dv/formal/formal.mk formal
+
+ifndef ROOT
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+endif
+ifeq ($(filter %tools/formal.mk,$(MAKEFILE_LIST)),)
+include $(ROOT)/tools/formal.mk
+endif
+
+FORMAL_DIR        := $(ROOT)/dv/formal
+FORMAL_OUT        ?= $(ROOT)/build/formal
+FORMAL_PROOFS     ?= occ_pulses prpg_matrix misr_matrix fence kon_bound
+FORMAL_SVA_TBS    ?= occ_pulses prpg_matrix misr_matrix fence kon_bound
+FORMAL_SEEDS      ?= 1 2 3
+
+# Proofs that fail on the current RTL; they still run and must fail, and
+# each one is described in the known-issues table of the README.
+FORMAL_KNOWN_FAIL ?=
+
+FORMAL_PROOF_RUNS := $(addprefix formal-proof-,$(FORMAL_PROOFS))
+FORMAL_SVA_RUNS   := $(foreach t,$(FORMAL_SVA_TBS),$(addprefix formal-sva-$(t)-,$(FORMAL_SEEDS)))
+
+.PHONY: formal formal-proofs formal-sva formal-clean formal-results-clear $(FORMAL_PROOF_RUNS) $(FORMAL_SVA_RUNS)
+
+# ============================================================================
+# Summary
+# ============================================================================
+# Every run leaves one result line, so a run that left none fails here.
+formal: formal-proofs formal-sva
+	@missing=0; \
+	for item in $(addprefix proof_,$(FORMAL_PROOFS)) \
+	            $(foreach t,$(FORMAL_SVA_TBS),$(addprefix sva_$(t)_,$(FORMAL_SEEDS))); do \
+	  if [ ! -s $(FORMAL_OUT)/results/$$item.txt ]; then \
+	    echo "no result: $$item"; missing=1; \
+	  fi; \
+	done; \
+	cat $(FORMAL_OUT)/results/*.txt > $(FORMAL_OUT)/summary.txt; \
+	echo "=== formal summary"; cat $(FORMAL_OUT)/summary.txt; \
+	bad=$$(grep -c ' bad' $(FORMAL_OUT)/summary.txt); \
+	good=$$(grep -c -v ' bad' $(FORMAL_OUT)/summary.txt); \
+	echo "formal: $$good passed, $$bad failed"; \
+	[ "$$missing" -eq 0 ] && [ "$$bad" -eq 0 ]
+
+formal-proofs: $(FORMAL_PROOF_RUNS)
+
+formal-sva: $(FORMAL_SVA_RUNS)
+
+# ============================================================================
+# Runs
+# ============================================================================
+# A run records its result and does not stop make, so the summary sees all.
+formal-results-clear:
+	@rm -rf $(FORMAL_OUT)/results
+	@mkdir -p $(FORMAL_OUT)/results
+
+$(FORMAL_PROOF_RUNS): formal-proof-%: formal-results-clear
+	@$(FORMAL_DIR)/run_proof.sh $* $(FORMAL_OUT) \
+	  $(if $(filter $*,$(FORMAL_KNOWN_FAIL)),fail,pass) || true
+
+$(FORMAL_SVA_RUNS): formal-sva-%: formal-results-clear
+	@$(FORMAL_DIR)/run_sva.sh $(firstword $(subst -, ,$*)) $(lastword $(subst -, ,$*)) \
+	  $(FORMAL_OUT) $(FORMAL_SIM_RUN) || true
+
+formal-clean:
+	rm -rf $(FORMAL_OUT)
+
+# ============================================================================
+# Deliberate test bugs
+# ============================================================================
+.PHONY: formal-mutants
+
+formal-mutants:
+	python3 $(FORMAL_DIR)/run_mutants.py --sim "$(FORMAL_SIM_RUN)"

@@ -1,0 +1,3 @@
+../../rtl/nsn_fence.sv
+fence_sva.sv
+tb_fence_sva.sv

@@ -1,0 +1,5 @@
+../../rtl/nsn_pkg.sv
+../../rtl/nsn_fence.sv
+../../rtl/nsn_kon.sv
+kon_bound_sva.sv
+tb_kon_bound_sva.sv

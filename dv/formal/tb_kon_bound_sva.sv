@@ -1,0 +1,375 @@
+// ============================================================================
+// tb_kon_bound_sva.sv : random environments for the verdict bound
+// ============================================================================
+
+module tb_kon_bound_sva;
+  import nsn_pkg::*;
+
+  localparam int unsigned RUNS = 300;
+  localparam int unsigned MAX_CYCLES = 400_000;
+  localparam int unsigned RUN_TIMEOUT = 2_000;
+
+  logic              clk = 1'b0;
+  logic              rst_n;
+  logic              axi_rst_n;
+  cfg_t              cfg;
+  logic [WDOG_W-1:0] start_wdog;
+  logic [WDOG_W-1:0] run_wdog;
+  logic              pwr_good;
+  logic              sm_start;
+  logic              sm_abort;
+  logic              reg_start;
+  logic              reg_cfg_src;
+  logic              reg_abort;
+  logic              tap_start;
+  logic              tap_abort;
+  logic              desc_done;
+  logic              desc_err;
+  logic              desc_ded;
+  logic              stream_ded;
+  logic              seq_shift_edge;
+  logic              seq_done;
+  logic              seq_aborted;
+  logic              final_done;
+  logic              final_pass;
+  logic              ckpt_fail;
+  logic              golden_en;
+  logic              pwr_gnt;
+  logic              pwr_req;
+  logic              seq_start;
+  logic              done;
+  logic              busy;
+  logic              part_awvalid;
+  logic              part_awready;
+  logic              ic_awready;
+
+  always #5 clk = !clk;
+
+  // ==========================================================================
+  // Unit
+  // ==========================================================================
+  // The AXI port carries at most one write address, never answered, so a
+  // close can stall until the fence reset clears it.
+  nsn_kon #(
+      .AXI_ID_W    (1),
+      .AXI_ADDR_W  (4),
+      .AXI_DATA_W  (8),
+      .MAX_OUTSTAND(2)
+  ) u_kon (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_axi_rst_n     (axi_rst_n),
+      .i_cfg           (cfg),
+      .i_start_wdog    (start_wdog),
+      .i_run_wdog      (run_wdog),
+      .i_autostart     (1'b0),
+      .i_pwr_good      (pwr_good),
+      .i_sm_start      (sm_start),
+      .i_sm_abort      (sm_abort),
+      .i_reg_start     (reg_start),
+      .i_reg_cfg_src   (reg_cfg_src),
+      .i_reg_abort     (reg_abort),
+      .i_tap_start     (tap_start),
+      .i_tap_abort     (tap_abort),
+      .o_fetch_start   (),
+      .o_reg_run       (),
+      .o_run_active    (),
+      .i_desc_done     (desc_done),
+      .i_desc_err      (desc_err),
+      .i_desc_ded      (desc_ded),
+      .i_stream_ded    (stream_ded),
+      .o_seq_start     (seq_start),
+      .o_seq_abort     (),
+      .o_div           (),
+      .i_seq_shift_edge(seq_shift_edge),
+      .i_seq_done      (seq_done),
+      .i_seq_aborted   (seq_aborted),
+      .o_ckpt_cmp_en   (),
+      .o_final_cmp_en  (),
+      .i_final_done    (final_done),
+      .i_final_pass    (final_pass),
+      .i_ckpt_fail     (ckpt_fail),
+      .i_golden_en     (golden_en),
+      .o_pwr_req       (pwr_req),
+      .i_pwr_gnt       (pwr_gnt),
+      .o_test_mode     (),
+      .o_part_rst_n    (),
+      .o_in_system     (),
+      .o_done          (done),
+      .o_pass_rail     (),
+      .o_fail_rail     (),
+      .o_busy          (busy),
+      .o_reason        (),
+      .o_state         (),
+      .o_source        (),
+      .o_run_start     (),
+      .o_start_refused (),
+      .i_part_awid     (1'b0),
+      .i_part_awaddr   (4'd0),
+      .i_part_awlen    (8'd0),
+      .i_part_awsize   (3'd0),
+      .i_part_awburst  (2'd1),
+      .i_part_awlock   (1'b0),
+      .i_part_awcache  (4'd0),
+      .i_part_awprot   (3'd0),
+      .i_part_awqos    (4'd0),
+      .i_part_awvalid  (part_awvalid),
+      .o_part_awready  (part_awready),
+      .o_ic_awid       (),
+      .o_ic_awaddr     (),
+      .o_ic_awlen      (),
+      .o_ic_awsize     (),
+      .o_ic_awburst    (),
+      .o_ic_awlock     (),
+      .o_ic_awcache    (),
+      .o_ic_awprot     (),
+      .o_ic_awqos      (),
+      .o_ic_awvalid    (),
+      .i_ic_awready    (ic_awready),
+      .i_part_wdata    (8'd0),
+      .i_part_wstrb    (1'b1),
+      .i_part_wlast    (1'b0),
+      .i_part_wvalid   (1'b0),
+      .o_part_wready   (),
+      .o_ic_wdata      (),
+      .o_ic_wstrb      (),
+      .o_ic_wlast      (),
+      .o_ic_wvalid     (),
+      .i_ic_wready     (1'b1),
+      .i_ic_bid        (1'b0),
+      .i_ic_bresp      (2'd0),
+      .i_ic_bvalid     (1'b0),
+      .o_ic_bready     (),
+      .o_part_bid      (),
+      .o_part_bresp    (),
+      .o_part_bvalid   (),
+      .i_part_bready   (1'b1),
+      .i_part_arid     (1'b0),
+      .i_part_araddr   (4'd0),
+      .i_part_arlen    (8'd0),
+      .i_part_arsize   (3'd0),
+      .i_part_arburst  (2'd1),
+      .i_part_arlock   (1'b0),
+      .i_part_arcache  (4'd0),
+      .i_part_arprot   (3'd0),
+      .i_part_arqos    (4'd0),
+      .i_part_arvalid  (1'b0),
+      .o_part_arready  (),
+      .o_ic_arid       (),
+      .o_ic_araddr     (),
+      .o_ic_arlen      (),
+      .o_ic_arsize     (),
+      .o_ic_arburst    (),
+      .o_ic_arlock     (),
+      .o_ic_arcache    (),
+      .o_ic_arprot     (),
+      .o_ic_arqos      (),
+      .o_ic_arvalid    (),
+      .i_ic_arready    (1'b1),
+      .i_ic_rid        (1'b0),
+      .i_ic_rdata      (8'd0),
+      .i_ic_rresp      (2'd0),
+      .i_ic_rlast      (1'b0),
+      .i_ic_rvalid     (1'b0),
+      .o_ic_rready     (),
+      .o_part_rid      (),
+      .o_part_rdata    (),
+      .o_part_rresp    (),
+      .o_part_rlast    (),
+      .o_part_rvalid   (),
+      .i_part_rready   (1'b1)
+  );
+
+  // ==========================================================================
+  // Environment behaviours, chosen per run
+  // ==========================================================================
+  // Each rate is a chance in 100 per cycle; 0 means never.
+  int unsigned gnt_rate;
+  int unsigned gnt_drop_rate;
+  int unsigned seq_done_rate;
+  int unsigned desc_rate;
+  int unsigned abort_rate;
+  logic        aw_stuck;
+  logic        seq_running_r;
+  int unsigned cycles = 0;
+  int unsigned verdicts = 0;
+  logic        done_q;
+
+  function automatic logic chance(input int unsigned rate);
+    return ($urandom_range(0, 99) < rate);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    cycles <= cycles + 1;
+    done_q <= done;
+    if (done && !done_q) begin
+      verdicts <= verdicts + 1;
+    end
+    if (cycles >= MAX_CYCLES) begin
+      $error("FAIL: cycle watchdog at %0d cycles", cycles);
+      $finish;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !busy) begin
+      seq_running_r <= 1'b0;
+    end else if (seq_start) begin
+      seq_running_r <= 1'b1;
+    end else if (seq_done) begin
+      seq_running_r <= 1'b0;
+    end
+  end
+
+  // Inputs change at the falling edge
+  always @(negedge clk) begin
+    if (rst_n) begin
+      // token: a grant follows the request unless the run withholds it
+      if (pwr_req && !pwr_gnt) begin
+        pwr_gnt <= chance(gnt_rate);
+      end else if (!pwr_req && pwr_gnt) begin
+        pwr_gnt <= !chance(gnt_drop_rate);
+      end
+      desc_done      <= chance(desc_rate);
+      desc_err       <= chance(desc_rate / 8);
+      desc_ded       <= chance(50);
+      stream_ded     <= chance(1) && chance(10);
+      seq_shift_edge <= chance(30);
+      seq_done       <= seq_running_r && chance(seq_done_rate);
+      seq_aborted    <= chance(20);
+      final_done     <= chance(3);
+      final_pass     <= chance(80);
+      ckpt_fail      <= chance(1);
+      reg_abort      <= chance(abort_rate);
+      tap_abort      <= chance(abort_rate) && chance(20);
+      sm_abort       <= chance(abort_rate) ? !sm_abort : sm_abort;
+      ic_awready     <= !aw_stuck || chance(30);
+      if (part_awvalid && part_awready) begin
+        part_awvalid <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Runs
+  // ==========================================================================
+  task automatic step(input int unsigned n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic pick_environment();
+    gnt_rate      = ($urandom_range(0, 4) == 0) ? 0 : $urandom_range(5, 100);
+    gnt_drop_rate = ($urandom_range(0, 4) == 0) ? 0 : $urandom_range(5, 100);
+    seq_done_rate = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(1, 20);
+    desc_rate     = ($urandom_range(0, 4) == 0) ? 0 : $urandom_range(5, 50);
+    abort_rate    = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 3) : 0;
+    aw_stuck      = ($urandom_range(0, 4) == 0);
+  endtask
+
+  initial begin
+    int unsigned waited;
+
+    rst_n        = 1'b0;
+    axi_rst_n    = 1'b0;
+    cfg          = '0;
+    start_wdog   = 32'd40;
+    run_wdog     = 32'd40;
+    pwr_good     = 1'b0;
+    sm_start     = 1'b0;
+    sm_abort     = 1'b0;
+    reg_start    = 1'b0;
+    reg_cfg_src  = 1'b0;
+    tap_start    = 1'b0;
+    pwr_gnt      = 1'b0;
+    part_awvalid = 1'b0;
+    golden_en    = 1'b0;
+    pick_environment();
+    step(4);
+    rst_n     = 1'b1;
+    axi_rst_n = 1'b1;
+    step(8);
+
+    for (int r = 0; r < RUNS; r++) begin
+      pick_environment();
+      start_wdog          = 32'($urandom_range(0, 60));
+      run_wdog            = 32'($urandom_range(0, 200));
+      cfg.part_rst_cycles = 16'($urandom_range(0, 8));
+      cfg.soft_shifts     = 16'($urandom_range(0, 4));
+      cfg.div_sel         = div_e'($urandom_range(0, 3));
+      golden_en           = $urandom_range(0, 1);
+      reg_cfg_src         = $urandom_range(0, 1);
+      if (aw_stuck) begin
+        part_awvalid = 1'b1;
+      end
+      step($urandom_range(1, 4));
+
+      // start from a register write, the safety manager or the TAP
+      case ($urandom_range(
+          0, 2
+      ))
+        0: begin
+          reg_start = 1'b1;
+          step(1);
+          reg_start = 1'b0;
+        end
+        1: begin
+          sm_start = 1'b0;
+          step(2);
+          sm_start = 1'b1;
+          step(4);
+        end
+        default: begin
+          tap_start = 1'b1;
+          step(1);
+          tap_start = 1'b0;
+        end
+      endcase
+
+      // an OTP run may load a new hold count while it runs
+      waited = 0;
+      while (!done && waited < RUN_TIMEOUT) begin
+        step(1);
+        waited++;
+        if (waited == 5 && !reg_cfg_src) begin
+          cfg.part_rst_cycles = 16'($urandom_range(0, 8));
+        end
+
+        // resets inside a run: the block reset stops it
+        if ($urandom_range(0, 9999) == 0) begin
+          axi_rst_n = 1'b0;
+          step(2);
+          axi_rst_n = 1'b1;
+        end
+        if ($urandom_range(0, 19999) == 0) begin
+          rst_n = 1'b0;
+          step(2);
+          rst_n = 1'b1;
+          break;
+        end
+      end
+      if (!done && rst_n && waited >= RUN_TIMEOUT) begin
+        $error("FAIL: no verdict after %0d cycles", waited);
+      end
+      sm_start = 1'b0;
+
+      // clear a stuck write between runs
+      if (aw_stuck) begin
+        part_awvalid = 1'b0;
+        axi_rst_n    = 1'b0;
+        step(2);
+        axi_rst_n = 1'b1;
+      end
+      step($urandom_range(2, 20));
+    end
+
+    step(4);
+    $display("runs %0d, verdicts %0d, cycles %0d", RUNS, verdicts, cycles);
+    if (verdicts < RUNS * 9 / 10) begin
+      $error("FAIL: too few verdicts");
+    end else begin
+      $display("PASS");
+    end
+    $finish;
+  end
+
+endmodule
