@@ -16,5 +16,3 @@ ELAB_CHECK    ?= gatesyn lint --top nsn_top --rules chip --no-latches \
                  --blackbox nsn_clkgate --ours $(ROOT)/syn/nsn_icg_ports.v \
                  --empty-blackboxes
 
-# Whole-design synthesis at the slow corner
-SYNTH_TOOL    ?= gatesyn
