@@ -263,7 +263,11 @@ next cycle                       pulse cycle of the first shift edge
 ================================ ==============================================
 
 A reseed (section 6.5), the checkpoint snapshot and compare, the test-point
-phase change and the mask swap all take place inside the window. The pulses
+phase change and the mask swap all take place inside the window. A window
+that holds a checkpoint lasts at least 9 cycles from the last shift edge to
+the next, because the compare follows the last unload sample through the
+compactor pipeline. A shorter programmed window is stretched to 9 cycles
+there, which stays within the 9N bound at every divide. The pulses
 of a domain come from i_clk cycles back to back, so a double pulse is a
 launch and capture at 384 MHz. A pre_settle or post_settle of 0 is taken as
 1. The window must not exceed 9N cycles from the last shift edge to the
