@@ -468,7 +468,9 @@ reason NO_GOLDEN, and its signature can be read.
 Chain c drives the tester outputs selected by its own odd-weight 8-bit code
 TCODE[c] from the table, after masking: ``o_tester_so[b]`` is the XOR over
 all chains c with ``TCODE[c][b]`` set. Any odd number of failing chains, and
-any one or two, change at least one output.
+any one or two, change at least one output. The compaction of the sample
+taken in an advance cycle appears on o_tester_so at the second rising edge
+after that advance cycle and holds until the next sample appears.
 
 8 Key-On Run
 ============
@@ -728,9 +730,10 @@ Offset Name            Access Fields
                               0x104 + 8e (bits 63:32), e = 0 to 31
 ====== =============== ====== ===============================================
 
-CFG registers reset to zero, except CFG2 div_sel, which resets to 0, and
-CFG6, which resets to soft_shifts 64 and part_rst_cycles 16. After an OTP
-run the CFG registers hold the loaded descriptor. The ECC counters clear
+CFG registers reset to zero, except CFG6, which resets to soft_shifts 64
+and part_rst_cycles 16. After an OTP run the CFG registers hold the loaded
+descriptor. The CFG registers read the record in force, so during a
+compression session CFG2 reads comp_mode set and the 50 percent budget. The ECC counters clear
 only on reset. The run-result registers (MISR, FIRST_FAIL, CKPT_COUNT,
 PAT_DONE) clear at the start of each run.
 

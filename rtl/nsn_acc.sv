@@ -347,7 +347,7 @@ module nsn_acc
     cfg_read_words = '0;
     for (int n = 1; n < DESC_WORDS; n++) begin
       cfg_words[n] = cfg_to_word(cfg_r, n);
-      cfg_read_words[n] = cfg_words[n];
+      cfg_read_words[n] = cfg_to_word(o_cfg, n);
       cfg_words_new[n] = cfg_words[n];
       if (cfg_idx == CFG_IDX_W'(n)) begin
         cfg_words_new[n] = merge_bytes(cfg_words[n], wdata, strb);
@@ -366,7 +366,8 @@ module nsn_acc
   end
 
   // A compression session forces compression, and with it the 50 percent
-  // budget, over whatever the record holds. CFG2 reads the record.
+  // budget, over whatever the record holds. CFG reads show the record in
+  // force, so CFG2 reads 50 percent during a session.
   always_comb begin
     o_cfg = cfg_r;
     if (session_r) begin
