@@ -295,6 +295,7 @@ module nsn_kon
   logic                     enter_test;
   logic                     enter_hold;
   logic                     grant_taken;
+  logic                     results_live;
 
   // ==========================================================================
   // Watchdogs
@@ -357,6 +358,11 @@ module nsn_kon
   assign desc_err_evt = (state_r == KON_FENCE) && !reg_run_r && !fetch_start_r && i_desc_err;
   assign stop_req     = busy_r && (abort_req || wdog_expiry);
   assign grant_taken  = (state_r == KON_TOKEN) && !stop_req && pwr_req_r && i_pwr_gnt;
+
+  // The result levels of the fetch unit and the MISR clear on the run start
+  // pulse and still show the last run in that cycle, so they are read only
+  // from the cycle after it.
+  assign results_live = busy_r && !run_start_r;
 
   always_comb begin
     state_nxt   = state_r;
@@ -528,11 +534,11 @@ module nsn_kon
     cause = RSN_NONE;
     if (desc_err_evt) begin
       cause = i_desc_ded ? RSN_DESC_DED : RSN_DESC_INVALID;
-    end else if (busy_r && i_stream_ded) begin
+    end else if (results_live && i_stream_ded) begin
       cause = RSN_STREAM_DED;
-    end else if (busy_r && ckpt_cmp_en_r && i_ckpt_fail) begin
+    end else if (results_live && ckpt_cmp_en_r && i_ckpt_fail) begin
       cause = RSN_CKPT_FAIL;
-    end else if (busy_r && final_cmp_en_r && i_final_done && !i_final_pass) begin
+    end else if (results_live && final_cmp_en_r && i_final_done && !i_final_pass) begin
       cause = RSN_FINAL_FAIL;
     end else if (start_wdog_exp) begin
       cause = RSN_START_WDOG;
@@ -858,6 +864,11 @@ module nsn_kon
   a_seq_start_in_test :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     seq_start_r |-> (state_r == KON_TEST) && test_mode_r);
+
+  // results of the last run give no cause in the run start cycle
+  a_no_stale_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    run_start_r |=> !(reason_r inside {RSN_STREAM_DED, RSN_CKPT_FAIL, RSN_FINAL_FAIL}));
 
   a_div_not_faster :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -301,6 +301,10 @@ module nsn_misr
 
   a_first_fail_with_fail :
   assert property (o_ckpt_fail |-> o_first_fail_vld);
+
+  a_clear_results :
+  assert property (i_clear |=> (o_sig == '0) && (o_ckpt_count == '0) && !o_ckpt_fail
+                   && !o_first_fail_vld && !busy);
 `endif
 
 endmodule

@@ -13,11 +13,14 @@ module nsn_occ
     /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic i_run,        // test mode: clocks under sequencer control
-    input  logic i_shift_en,   // shift pulse in the next cycle
-    input  logic i_cap_start,  // window begins, scan enable falls at the next edge
-    input  logic i_cap_pulse,  // with i_cap_start: 0 for the settle-only window
-    output logic o_cap_done,   // scan enable rises two edges later
+    input  logic i_run,           // test mode: clocks under sequencer control
+    input  logic i_shift_en,      // shift pulse in the next cycle
+    input  logic i_cap_start,     // window begins, scan enable falls at the next edge
+    input  logic i_cap_pulse,     // with i_cap_start: 0 for the settle-only window
+    // Reads 0 when left open, so a controller without an abort source keeps
+    // the full schedule
+    input  logic i_abort,  // pulses not yet begun in this window are skipped
+    output logic o_cap_done,      // scan enable rises two edges later
     output logic o_scan_en,
     output logic o_cut_clk
 );
@@ -111,33 +114,45 @@ module nsn_occ
   logic scan_en_nxt;
   logic cap_done_r;
   logic cap_done_nxt;
+  logic skip_r;
+  logic skip_nxt;
 
   logic running;
   logic use_pulse;
   win_t rise;
+  logic skip;
   logic capture_nxt;
 
   always_comb begin
     running       = active_r | i_cap_start;
     use_pulse     = i_cap_start ? i_cap_pulse : pulse_win_r;
     rise          = use_pulse ? rise_cap_r : rise_settle_r;
-    capture_nxt   = running & use_pulse & (count_r >= first_r) & (count_r < end_r);
+
+    // An abort up to the cycle that would raise the first enable skips the
+    // domain's pulses. Once that enable is up, a double pulse completes. The
+    // abort is a level held to the end of the window, so skip_r only
+    // records when it came.
+    skip          = i_abort & (skip_r | (count_r <= first_r));
+    capture_nxt   = running & use_pulse & !skip & (count_r >= first_r) & (count_r < end_r);
 
     active_nxt    = active_r;
     pulse_win_nxt = pulse_win_r;
     count_nxt     = count_r;
     scan_en_nxt   = scan_en_r;
     cap_done_nxt  = 1'b0;
+    skip_nxt      = skip_r;
 
     if (!i_run) begin
       active_nxt  = 1'b0;
       count_nxt   = '0;
       scan_en_nxt = 1'b0;
+      skip_nxt    = 1'b0;
     end else if (running) begin
       active_nxt    = 1'b1;
       pulse_win_nxt = use_pulse;
       count_nxt     = count_r + win_t'(1);
       cap_done_nxt  = (count_r == rise - win_t'(2));
+      skip_nxt      = skip;
       if (i_cap_start) begin
         scan_en_nxt = 1'b0;
       end
@@ -145,6 +160,7 @@ module nsn_occ
         active_nxt  = 1'b0;
         count_nxt   = '0;
         scan_en_nxt = 1'b1;
+        skip_nxt    = 1'b0;
       end
     end
 
@@ -160,6 +176,7 @@ module nsn_occ
       enable_r    <= 1'b1;
       scan_en_r   <= 1'b0;
       cap_done_r  <= 1'b0;
+      skip_r      <= 1'b0;
     end else begin
       active_r    <= active_nxt;
       pulse_win_r <= pulse_win_nxt;
@@ -167,6 +184,7 @@ module nsn_occ
       enable_r    <= enable_nxt;
       scan_en_r   <= scan_en_nxt;
       cap_done_r  <= cap_done_nxt;
+      skip_r      <= skip_nxt;
     end
   end
 
@@ -195,6 +213,7 @@ module nsn_occ
   logic [WIN_W-1:0] quiet_cycles_r;
   logic [WIN_W-1:0] pulses_r;
   logic             expect_pulse_r;
+  logic             abort_seen_r;
   logic             run_q_r;
   logic             capture_now;
 
@@ -232,6 +251,17 @@ module nsn_occ
     end
   end
 
+  // Abort seen since the window began, the start cycle included
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abort_seen_r <= 1'b0;
+    end else if (i_cap_start) begin
+      abort_seen_r <= i_abort;
+    end else begin
+      abort_seen_r <= abort_seen_r | i_abort;
+    end
+  end
+
   // Delayed copies for the properties below
   logic run_q2_r;
   logic scan_en_q_r;
@@ -265,9 +295,25 @@ module nsn_occ
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_run && run_q_r && enable_r && scan_en_r |-> shift_en_q_r);
 
-  // Exactly the programmed pulses per window
+  // Exactly the programmed pulses per window, or none when an abort came
+  // before the first of them
   a_pulse_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rise_now |-> pulses_r == expected);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rise_now |-> (pulses_r == expected) || (abort_seen_r && (pulses_r == '0)));
+
+  // The abort stays up for the rest of a window it cut
+  a_abort_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skip_r |-> i_abort);
+
+  // After an abort no capture pulse in a domain that had not started
+  a_abort_no_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    capture_now && (pulses_r == '0) |-> !abort_seen_r);
+
+  // A started double pulse completes, abort or not
+  a_abort_double_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    capture_now && (pulses_r == '0) && (expected == win_t'(2)) |=> capture_now || !i_run);
 
   // Done two cycles ahead of the rise
   a_done_lead :

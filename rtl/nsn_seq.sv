@@ -12,6 +12,7 @@ module nsn_seq
     input  cfg_t                   i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     // from nsn_kon
+    input  logic                   i_clear,         // pulse, run accepted
     input  logic                   i_start,         // pulse
     input  logic                   i_abort,         // pulse or level
     input  div_e                   i_div,           // effective divide (soft start)
@@ -46,6 +47,7 @@ module nsn_seq
     output logic [NUM_DOMAINS-1:0] o_shift_en,      // shift pulse in the next cycle
     output logic                   o_cap_start,     // window begins
     output logic                   o_cap_pulse,     // with o_cap_start: 0 settle only
+    output logic                   o_cap_abort,     // level, no further pulses start
     input  logic [NUM_DOMAINS-1:0] i_cap_done,      // scan enable rises two edges later
     // to nsn_tpx
     output logic                   o_pat_load,      // load advance of a pattern
@@ -187,9 +189,11 @@ module nsn_seq
   logic                     early_stop;
   logic                     mask_ok;
   logic                     load_ok;
+  logic                     stop_now;
 
-  // A shift pulse is never requested once an abort is seen.
-  assign shift_go = shift_en_r & ~i_abort & ~abort_r;
+  // No shift pulse and no capture pulse start once an abort is seen.
+  assign stop_now = i_abort | abort_r;
+  assign shift_go = shift_en_r & ~stop_now;
 
   always_comb begin
     pos_wrap   = (pos_r == pos_last_r);
@@ -430,6 +434,15 @@ module nsn_seq
     if (sample_ckpt_nxt) begin
       ckpt_pend_nxt = ckpt_pend_nxt + PEND_W'(1);
     end
+
+    // Run accepted: return to idle and clear the results of the last run.
+    // A run cut by the key-on manager can leave the sequencer in a window
+    // whose test mode has gone, so the state is cleared here as well.
+    if (i_clear) begin
+      state_nxt    = ST_IDLE;
+      abort_nxt    = 1'b0;
+      pat_done_nxt = '0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -533,6 +546,7 @@ module nsn_seq
   assign o_misr_clear    = misr_clear_r;
   assign o_cap_start     = cap_start_r;
   assign o_cap_pulse     = cap_pulse_r;
+  assign o_cap_abort     = stop_now;
   assign o_pat_load      = pat_load_r;
   assign o_pat_idx       = pat_idx_r;
   assign o_tester_strobe = strobe_r;
@@ -666,6 +680,21 @@ module nsn_seq
 
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
+
+  a_clear_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_clear && i_start));
+
+  a_clear_results :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_clear |=> (state_r == ST_IDLE) && (o_pat_done == '0));
+
+  // Abort: no shift pulse, and the stop holds until the run ends
+  a_abort_no_shift :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cap_abort |-> o_shift_en == '0);
+
+  a_abort_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cap_abort && (state_r != ST_IDLE) && !i_clear |=> o_cap_abort || (state_r == ST_IDLE));
 
   // Masks: no unload starts while its record may still be on the stream
   a_swap_record_ready :

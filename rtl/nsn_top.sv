@@ -279,6 +279,8 @@ module nsn_top
   logic                         mask_code_lo;
   logic                         mask_code_hi;
   logic                         misr_clear;
+  logic                         result_clear;
+  logic                         cap_abort;
   logic                         beat_valid;
   beat_t                        beat;
 
@@ -545,6 +547,7 @@ module nsn_top
       .i_clk          (i_clk),
       .i_rst_n        (rst_n),
       .i_cfg          (cfg),
+      .i_clear        (run_start),
       .i_start        (seq_start),
       .i_abort        (seq_abort),
       .i_div          (div_eff),
@@ -575,6 +578,7 @@ module nsn_top
       .o_shift_en     (shift_en),
       .o_cap_start    (cap_start),
       .o_cap_pulse    (cap_pulse),
+      .o_cap_abort    (cap_abort),
       .i_cap_done     (cap_done),
       .o_pat_load     (pat_load),
       .o_pat_idx      (pat_idx),
@@ -640,10 +644,15 @@ module nsn_top
       .o_tester_so   (o_tester_so)
   );
 
+  // Run results clear when the run is accepted, so a run that never reaches
+  // the sequencer does not report the last one's. The sequencer start
+  // clears again.
+  assign result_clear = run_start || misr_clear;
+
   nsn_misr u_misr (
       .i_clk           (i_clk),
       .i_rst_n         (rst_n),
-      .i_clear         (misr_clear),
+      .i_clear         (result_clear),
       .i_beat_valid    (beat_valid),
       .i_beat          (beat),
       .i_ckpt_cmp_en   (ckpt_cmp_en),
@@ -677,6 +686,7 @@ module nsn_top
         .i_shift_en (shift_en[d]),
         .i_cap_start(cap_start),
         .i_cap_pulse(cap_pulse),
+        .i_abort    (cap_abort),
         .o_cap_done (cap_done[d]),
         .o_scan_en  (o_scan_en[d]),
         .o_cut_clk  (o_cut_clk[d])
@@ -700,5 +710,19 @@ module nsn_top
       .o_tp_en    (o_tp_en),
       .o_tp_rnd   (o_tp_rnd)
   );
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // Run-result registers read zero from the cycle after the run start
+  a_results_cleared :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+    run_start |=> (misr_sig == '0) && (ckpt_count == '0) && (pat_done == '0) && !first_fail_vld);
+
+  // The capture stop reaches every domain whenever the sequencer is aborted
+  a_abort_to_occ :
+  assert property (@(posedge i_clk) disable iff (!rst_n) seq_abort |-> cap_abort);
+`endif
 
 endmodule

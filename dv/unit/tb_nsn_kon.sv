@@ -309,6 +309,8 @@ module tb_nsn_kon;
   int unsigned seq_shifts;
   bit          final_ok;
   int          ckpt_fail_at;  // shift edge with a checkpoint failure, -1 none
+  bit          stale_fail;  // checkpoint fail level of the last run, cleared by the run start
+  bit          stale_ded;  // stream DED level of the last run, cleared by the run start
   bit          hold_read;  // keeps one read outstanding at the interconnect
 
   // descriptor fetch
@@ -362,7 +364,20 @@ module tb_nsn_kon;
     seq_aborted    <= 1'b0;
     final_done     <= 1'b0;
     final_pass     <= 1'b0;
-    ckpt_fail      <= 1'b0;
+    ckpt_fail      <= stale_fail;
+
+    // The result levels still read the last run in the run start cycle and
+    // clear after it, as the MISR and the fetch unit do
+    if (stale_ded) begin
+      stream_ded = 1'b1;
+    end
+    if (run_start) begin
+      if (stale_ded) begin
+        stream_ded <= 1'b0;
+      end
+      stale_fail = 1'b0;
+      stale_ded  = 1'b0;
+    end
     if (!rst_n || !test_mode) begin
       seq_running = 1'b0;
     end else if (seq_start) begin
@@ -587,6 +602,8 @@ module tb_nsn_kon;
     seq_shifts    = SHIFTS;
     final_ok      = 1'b1;
     ckpt_fail_at  = -1;
+    stale_fail    = 1'b0;
+    stale_ded     = 1'b0;
     hold_read     = 1'b0;
     stream_ded    = 1'b0;
     golden_en     = 1'b1;
@@ -859,6 +876,19 @@ module tb_nsn_kon;
     end
 
     // TAP start
+    // levels left over from a failed run give no cause to the next one
+    begin_case("stale checkpoint fail at the run start");
+    stale_fail = 1'b1;
+    pulse_reg_start(1'b0);
+    wait_done();
+    expect_verdict(RSN_NONE, SRC_APB);
+
+    begin_case("stale stream DED at the run start");
+    stale_ded = 1'b1;
+    sm_start_edge();
+    wait_done();
+    expect_verdict(RSN_NONE, SRC_SM);
+
     begin_case("TAP start");
     pulse_tap_start();
     wait_done();

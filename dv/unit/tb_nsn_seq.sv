@@ -54,6 +54,7 @@ module tb_nsn_seq;
   // ==========================================================================
   cfg_t                   cfg;
   logic                   run;
+  logic                   clear;
   logic                   start;
   logic                   abort;
   div_e                   div;
@@ -84,6 +85,7 @@ module tb_nsn_seq;
   logic [NUM_DOMAINS-1:0] shift_en;
   logic                   cap_start;
   logic                   cap_pulse;
+  logic                   cap_abort;
   logic [NUM_DOMAINS-1:0] cap_done;
   logic                   pat_load;
   logic [      PAT_W-1:0] pat_idx;
@@ -95,6 +97,7 @@ module tb_nsn_seq;
       .i_clk          (clk),
       .i_rst_n        (rst_n),
       .i_cfg          (cfg),
+      .i_clear        (clear),
       .i_start        (start),
       .i_abort        (abort),
       .i_div          (div),
@@ -125,6 +128,7 @@ module tb_nsn_seq;
       .o_shift_en     (shift_en),
       .o_cap_start    (cap_start),
       .o_cap_pulse    (cap_pulse),
+      .o_cap_abort    (cap_abort),
       .i_cap_done     (cap_done),
       .o_pat_load     (pat_load),
       .o_pat_idx      (pat_idx),
@@ -142,6 +146,7 @@ module tb_nsn_seq;
         .i_shift_en (shift_en[d]),
         .i_cap_start(cap_start),
         .i_cap_pulse(cap_pulse),
+        .i_abort    (cap_abort),
         .o_cap_done (cap_done[d]),
         .o_scan_en  (scan_en[d]),
         .o_cut_clk  (cut_clk[d])
@@ -951,7 +956,10 @@ module tb_nsn_seq;
     model_reset();
     mon_on = 1'b1;
     @(negedge clk);
-    run = 1'b1;
+    clear = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+    run   = 1'b1;
     repeat (3) @(negedge clk);
     start = 1'b1;
     @(negedge clk);
@@ -998,9 +1006,14 @@ module tb_nsn_seq;
     end
     if (expect_abort) begin
       for (int d = 0; d < NUM_DOMAINS; d++) begin
-        if (abort_at_win >= 0 && win_caps[d] != np[d]) begin
+        // A domain whose first pulse comes after the abort cycle skips it
+        if (abort_at_win >= 0 && win_caps[d] != ((first[d] <= abort_win_cycle) ? np[d] : 0)) begin
           fail($sformatf(
-               "%s: domain %0d gave %0d capture pulses before the abort ended", name, d, win_caps[d]
+               "%s: domain %0d gave %0d capture pulses in the window cut at cycle %0d",
+               name,
+               d,
+               win_caps[d],
+               abort_win_cycle
                ));
         end
         if (abort_at_win >= 0 && scan_en[d] !== 1'b1)
@@ -1036,6 +1049,7 @@ module tb_nsn_seq;
   initial begin
     cfg       = '0;
     run       = 1'b0;
+    clear     = 1'b0;
     start     = 1'b0;
     abort     = 1'b0;
     div       = DIV_2;
@@ -1248,6 +1262,79 @@ module tb_nsn_seq;
       expect_abort    = 1'b1;
       exp_pat_done    = 3;
       run_test("abort_window");
+    end
+
+    // Abort in the last cycle before the first capture pulse: no domain pulses
+    begin
+      cfg_t c;
+      c = default_cfg();
+      setup(c, DIV_4);
+      abort_at_win    = 1;
+      abort_win_cycle = first[0] - 1;
+      expect_abort    = 1'b1;
+      exp_pat_done    = 2;
+      run_test("abort_before_pulses");
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        if (win_caps[d] != 0) fail("abort_before_pulses: a domain pulsed");
+      end
+    end
+
+    // Abort between the two pulses of a domain: that double pulse completes
+    begin
+      cfg_t c;
+      c            = default_cfg();
+      c.pulse_mode = {PULSE_DOUBLE, PULSE_SINGLE, PULSE_NONE, PULSE_DOUBLE};
+      c.gap        = 4'd2;
+      setup(c, DIV_8);
+      abort_at_win    = 3;
+      abort_win_cycle = first[0];
+      expect_abort    = 1'b1;
+      exp_pat_done    = 4;
+      run_test("abort_mid_double");
+      if (win_caps[0] != 2 || win_caps[2] != 0 || win_caps[3] != 0) begin
+        fail("abort_mid_double: pulses differ from a whole domain 0 and nothing after it");
+      end
+    end
+
+    // Test mode lost inside a window strands the sequencer there; the run
+    // start of the next run returns it to idle with its results cleared
+    begin
+      cfg_t c;
+      int   wait_cycles;
+      c = default_cfg();
+      setup(c, DIV_2);
+      pin_reset();
+      mon_on = 1'b0;
+      @(negedge clk);
+      run = 1'b1;
+      repeat (3) @(negedge clk);
+      start = 1'b1;
+      @(negedge clk);
+      start = 1'b0;
+      wait_cycles = 0;
+      while (pat_done == '0 && wait_cycles < RUN_LIMIT) begin
+        @(negedge clk);
+        wait_cycles++;
+      end
+      while (!cap_start && wait_cycles < RUN_LIMIT) begin
+        @(negedge clk);
+        wait_cycles++;
+      end
+      abort = 1'b1;
+      run   = 1'b0;
+      @(negedge clk);
+      abort = 1'b0;
+      repeat (100) @(negedge clk);
+      if (pat_done == '0) fail("clear_stranded: no pattern done before the cut");
+      if (u_seq.state_r == u_seq.ST_IDLE) fail("clear_stranded: sequencer not held in the window");
+      clear = 1'b1;
+      @(negedge clk);
+      clear = 1'b0;
+      @(negedge clk);
+      if (pat_done != '0) fail("clear_stranded: patterns done not cleared by the run start");
+      if (u_seq.state_r != u_seq.ST_IDLE)
+        fail("clear_stranded: sequencer not idle after the clear");
+      $display("tb_nsn_seq: %s ok", "clear_stranded");
     end
 
     // Abort in the middle of a shift phase
