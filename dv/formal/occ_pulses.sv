@@ -40,6 +40,7 @@ module occ_pulses
         .i_shift_en (shift_en),
         .i_cap_start(cap_start),
         .i_cap_pulse(cap_pulse),
+        .i_abort    (1'b0),
         .o_cap_done (cap_done[d]),
         .o_scan_en  (scan_en[d]),
         .o_cut_clk  (cut_clk[d])
