@@ -127,7 +127,7 @@ def main():
     picked += [("data", r) for r in shuf(data, args.count - half, args.salt)]
 
     new_rows = []
-    next_id = len(rows) + 1
+    next_id = max((int(r[0][1:]) for r in rows), default=0) + 1
     for kind, row in picked:
         name, number = row.split("\t")
         text = (ROOT / "rtl" / name).read_text().splitlines()[int(number) - 1]

@@ -87,10 +87,11 @@ def apply(folder, row):
     lines = path.read_text().splitlines(keepends=True)
     index = int(number) - 1
     if index >= len(lines) or lines[index].strip() != old:
+        # the line moved with later edits: take the nearest identical line
         matches = [i for i, l in enumerate(lines) if l.strip() == old]
-        if len(matches) != 1:
+        if not matches:
             return False
-        index = matches[0]
+        index = min(matches, key=lambda i: abs(i - index))
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + new + "\n"
     path.write_text("".join(lines))
