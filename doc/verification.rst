@@ -1,0 +1,135 @@
+.. ===========================================================================
+.. verification.rst : test plan, checks and how they are run
+.. ===========================================================================
+
+================================
+Niesen-LBIST Verification Plan
+================================
+
+1 Approach
+==========
+
+The block is checked at three levels. Unit testbenches compare the harder
+units against an independent implementation written in the testbench from
+this datasheet. The top-level testbench runs ``nsn_top`` with the stitched
+radar-slice fixture and compares every signature, checkpoint and stimulus
+bit with the reference model in ``dv/model``, which was written from the
+specification without reading the RTL. SymbiYosys proves the properties
+that simulation finds hardest at small sizes, and each proved property also
+runs as a concurrent assertion in the four-state simulator.
+
+Expected values come from the reference model or from rules stated in the
+interface specification, never from the design. A test that fails stays in
+the suite and is listed in ``dv/tb/known_issues.txt`` with its reason.
+
+2 Unit Testbenches
+==================
+
+The unit testbenches are listed below. Each runs with ``make unit-<name>``.
+
+=============== =============================================================
+Testbench       Checks
+=============== =============================================================
+tb_nsn_prpg     64- and 16-bit rings against a matrix model, seed stream,
+                injection, reseed, the 16-bit ring's period
+tb_nsn_psh      phase shifter, gate and group cap against a position-loop
+                model at every budget, toggle rates over 20,000 advances
+tb_nsn_cmp      mask stage, per-pattern records and mask codes, space and
+                tester compactors, X on masked channels
+tb_nsn_misr     MISR against a bit model, checkpoints, late and wrong goldens,
+                final compare on a checkpoint beat
+tb_nsn_seq      shift and capture schedule of the sequencer and the four
+                clock controllers, windows per divide, aborts, waits,
+                compression windows, test-point controller
+tb_nsn_kon      every start source and fail reason, watchdogs, soft start,
+                rails, autostart arming, stale results
+tb_nsn_fence    random AXI4 traffic through closes and reopens, interconnect
+                reset, clamped outputs, nothing cut, lost or duplicated
+tb_nsn_gld      OTP latency and backpressure, SECDED injection, stale
+                responses after a reset, streams, quiet outputs after reset
+tb_nsn_acc      register map, access errors, wait states, write-1-to-clear
+tb_nsn_tap      TAP controller, data registers, crossing, lockout, each reset
+                in mid-access
+=============== =============================================================
+
+3 Top-Level Tests
+=================
+
+The top-level tests run with ``make -f dv/tb/tb.mk tb-run TEST=<name>`` in
+Verilator, or with ``TB_SIM=team`` in the four-state simulator. ``make
+test`` runs every test in both simulators and once more from a random
+two-state start.
+
+======================= =====================================================
+Test                    Checks
+======================= =====================================================
+keyon_n2, keyon_n8      64-pattern key-on runs at N = 2 and 8, reseeds,
+                        checkpoints, unequal chains, bit for bit with the
+                        model
+pwrgood_vs_sm           the same image from power-good and from the safety
+                        manager gives the same signatures
+reseed_indep            a reseeded pattern is the same whatever came before
+sec_error, ded_golden,  corrected OTP error with its log, double-bit errors in
+ded_desc, unprogrammed  a golden and in the descriptor, unprogrammed OTP
+stale_otp               a stale OTP response after a block reset is dropped
+reset_midshift          block reset mid-shift, clock pulse widths, partition
+                        reset, APB access right after the reset
+rails                   verdict rails in every state, start watchdog
+runtime                 the requirement's key-on run, start to verdict
+seq_window_*            exact capture windows per pulse mode, gap and settle
+seq_period_n*           pattern period against (L + 8) x N
+seq_abort_*             abort at every cycle of a capture window
+seq_reset_window        block reset inside a capture window
+seq_toggle_*            channel toggling and the group cap at each budget
+seq_early_stop,         early stop, first failing interval
+seq_ckpt_fail
+seq_reseed_ckpt         reseed and checkpoint in one window
+seq_limit_*             shift lengths 1 and 1,024, one pattern, more
+                        checkpoints than buffer entries
+seq_tp_schedule         test-point phases across a run
+fence_*                 AXI4 traffic through a run, resets of either domain
+                        mid-burst, drain abort, a port that never drains,
+                        clamped responses, token never granted, soft start,
+                        results cleared at every start
+tap_*                   IDCODE, BYPASS, register access, MISR readout,
+                        lockout, TAP-driven run, compression session, each
+                        reset in mid-access, APB and TAP in one cycle
+comp_*, mask_*          compression entry, solved cubes at the chain inputs,
+                        tester outputs with failing and X chains, mask codes,
+                        mask records at their patterns, double-bit error in a
+                        mask record
+======================= =====================================================
+
+4 Proofs
+========
+
+The proofs are listed in ``dv/formal/README.rst`` with their engines and
+depths: exact capture pulses of the clock controller, the PRPG and MISR
+against their matrix models at 16 bits, the fence properties and the
+key-on verdict bound.
+
+5 Measurements
+==============
+
+The make targets below measure the requirement's figures and fail when a
+figure misses its target.
+
+=============== ==============================================================
+Target          Figure
+=============== ==============================================================
+tb-long         key-on run time against 8,832,000 cycles
+toggle          channel toggling within 2 points of the budget over 1,000
+                patterns, and the group cap
+faultcov        collapsed stuck-at coverage of the key-on run on the fixture
+                against 95 percent
+encode          encoding success of random cubes against 98 percent
+coverage        RTL line and branch coverage against 90 percent
+synth           setup slack at the slow corner at 2,604 ps
+=============== ==============================================================
+
+6 Not Covered
+=============
+
+Cover points are not yet collected: the coverage target measures line and
+branch coverage only. The synthesized netlist has not been simulated, and
+layout, hold timing and equivalence checks have not been run.
