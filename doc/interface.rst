@@ -733,8 +733,8 @@ Offset Name            Access Fields
 CFG registers reset to zero, except CFG6, which resets to soft_shifts 64
 and part_rst_cycles 16. After an OTP run the CFG registers hold the loaded
 descriptor. The CFG registers read the record in force, so during a
-compression session CFG2 reads comp_mode set and the 50 percent budget. The ECC counters clear
-only on reset. The run-result registers (MISR, FIRST_FAIL, CKPT_COUNT,
+compression session CFG2 reads comp_mode set and the 50 percent budget.
+The ECC counters clear only on reset. The run-result registers (MISR, FIRST_FAIL, CKPT_COUNT,
 PAT_DONE) clear at the start of each run.
 
 12.3 Requests that meet
@@ -851,8 +851,8 @@ nothing and reads the current status.
 An ATE_CTRL start requests an OTP run, which is owned by the TAP and reads
 SOURCE = 3 in STATUS. An ATE_CTRL abort acts on a run owned by the TAP and
 is ignored otherwise. A compression session forces comp_mode, and with it
-the 50 percent budget, for every run until it ends. CFG2 keeps the written
-value. STATUS.COMP_ACTIVE is set during a session. A session is entered and
+the 50 percent budget, for every run until it ends. CFG2 reads the forced
+values during the session and the written ones after it. STATUS.COMP_ACTIVE is set during a session. A session is entered and
 ended through ATE_CTRL or through CTRL.COMP_ENTER and CTRL.COMP_EXIT, and
 belongs to the side that entered it.
 
