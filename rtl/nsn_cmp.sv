@@ -152,7 +152,7 @@ module nsn_cmp
       CODE_ONE:     code_decoded = code_one_hot;
       CODE_ALL_BUT: code_decoded = ~code_one_hot;
       CODE_ALL:     code_decoded = '1;
-      CODE_NONE:    code_decoded = '0;
+      default:      code_decoded = '0;
     endcase
   end
 
