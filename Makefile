@@ -46,9 +46,10 @@ lint-slang:
 # ============================================================================
 UNIT_TBS := $(sort $(basename $(notdir $(wildcard dv/unit/tb_*.f))))
 
-# Top-level tests in the four-state simulator, from a random two-state start,
-# and in Verilator
-test: taps-check regs-check unit model-test fixture-check tb-all-team tb-rand-team tb-all
+# Top-level tests in the four-state simulator and from a random two-state
+# start. The Verilator build of the top-level testbench takes about twenty
+# minutes, so Verilator runs the same tests in the coverage target.
+test: taps-check regs-check unit model-test fixture-check tb-all-team tb-rand-team
 
 unit: $(addprefix unit-,$(UNIT_TBS))
 
