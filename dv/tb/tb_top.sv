@@ -18,14 +18,9 @@ module tb_top;
   // Clocks
   // ==========================================================================
   logic clk = 1'b0;
-  logic tck = 1'b0;
+  logic tck;
 
   always #(CLK_HALF_PS) clk = ~clk;
-
-  initial begin
-    #7_321;
-    forever #(TCK_PERIOD_PS / 2) tck = ~tck;
-  end
 
   // ==========================================================================
   // Pins driven by the tests
@@ -47,8 +42,9 @@ module tb_top;
   logic                          pwr_good = 1'b0;
   logic                          sm_start = 1'b0;
   logic                          sm_abort = 1'b0;
-  logic                          tms = 1'b1;
-  logic                          tdi = 1'b0;
+  logic                          tms;
+  logic                          tdi;
+  logic                          tap_trst_n;
   logic        [            7:0] tester_si = '0;
   logic        [           15:0] adc_data = '0;
   logic                          adc_valid = 1'b0;
@@ -207,7 +203,7 @@ module tb_top;
       .i_autostart    (autostart),
       .i_otp_base     (otp_base),
       .i_tck          (tck),
-      .i_trst_n       (trst_n),
+      .i_trst_n       (tap_trst_n),
       .i_tms          (tms),
       .i_tdi          (tdi),
       .o_tdo          (tdo),
@@ -480,6 +476,16 @@ module tb_top;
       .o_ic_rlast      (ic_rlast),
       .o_ic_rvalid     (ic_rvalid),
       .i_ic_rready     (ic_rready)
+  );
+
+  tb_jtag_bfm u_jtag (
+      .i_trst_n(trst_n),
+      .o_tck   (tck),
+      .o_trst_n(tap_trst_n),
+      .o_tms   (tms),
+      .o_tdi   (tdi),
+      .i_tdo   (tdo),
+      .i_tdo_en(tdo_en)
   );
 
   tb_clk_mon #(
