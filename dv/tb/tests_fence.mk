@@ -1,3 +1,59 @@
 # ============================================================================
 # tests_fence.mk : tests, sources and model cases of one feature area
 # ============================================================================
+
+fence_default_goal := $(.DEFAULT_GOAL)
+
+TB_SRCS += $(TB_DIR)/tb_axi_sub.sv $(TB_DIR)/tb_axi_mgr.sv
+
+FENCE_TRAFFIC_TESTS := fence_keyon_traffic fence_rst_burst fence_axi_rst_idle fence_axi_rst_run \
+                       fence_abort_drain fence_never_drains fence_resp_toggle fence_token_never
+TB_TESTS += $(FENCE_TRAFFIC_TESTS) fence_soft_start fence_result_clear
+
+$(foreach t,$(FENCE_TRAFFIC_TESTS),$(eval TB_CASES_$(t) := keyon_n2))
+$(foreach t,$(FENCE_TRAFFIC_TESTS),$(eval TB_ARGS_$(t) := +AXI_TRAFFIC=1))
+TB_ARGS_fence_token_never += +PWR_MODE=2
+TB_CASES_fence_soft_start := fence_soft_n2 fence_soft_n8
+TB_CASES_fence_result_clear := keyon_n2
+
+# The file list of the team simulator follows the sources added here
+$(TB_OUT)/tb_files.f: $(TB_DIR)/tests_fence.mk
+
+# ============================================================================
+# Six blocks sharing one token arbiter
+# ============================================================================
+#   make -f dv/tb/tb.mk six
+#   make -f dv/tb/tb.mk six TB_SIM=team
+SIX_CASE     := keyon_n2
+SIX_RTL_SRCS := $(shell sed -e 's/\#.*//' $(TB_RTL_F))
+SIX_ARB_SRCS := $(filter-out $(SIX_RTL_SRCS),$(shell sed -e 's/\#.*//' rtl/nsn_pwr_arb.f))
+SIX_SRCS     := $(addprefix $(TB_DIR)/,tb_pkg.sv tb_apb_bfm.sv tb_otp_bfm.sv tb_six.sv)
+SIX_VL_BIN   := $(TB_OUT)/vl_six/Vtb_six
+SIX_RUN_DIR   = $(TB_OUT)/run/$(TB_SIM)/six
+SIX_PLUSARGS  = +OTP0=$(TB_OUT)/$(SIX_CASE)/otp.hex +EXP0=$(TB_OUT)/$(SIX_CASE)/expected.hex \
+                $(TB_EXTRA)
+
+$(SIX_VL_BIN): $(SIX_RTL_SRCS) $(SIX_ARB_SRCS) $(TB_CUT_SRCS) $(SIX_SRCS)
+	mkdir -p $(TB_OUT)
+	$(VERILATOR) $(subst --top-module tb_top,--top-module tb_six,$(TB_VL_FLAGS)) \
+	  -Mdir $(TB_OUT)/vl_six -o Vtb_six -f $(TB_RTL_F) $(SIX_ARB_SRCS) $(TB_CUT_SRCS) \
+	  $(SIX_SRCS) > $(TB_OUT)/vl_six_build.log 2>&1 || \
+	  { tail -40 $(TB_OUT)/vl_six_build.log; exit 1; }
+
+$(TB_OUT)/six_files.f: $(TB_RTL_F) rtl/nsn_pwr_arb.f $(TB_DIR)/tests_fence.mk
+	mkdir -p $(TB_OUT)
+	{ sed -e 's/\#.*//' $(TB_RTL_F); \
+	  for f in $(SIX_ARB_SRCS) $(TB_CUT_SRCS) $(SIX_SRCS); do echo $$f; done; } \
+	  | grep -v '^ *$$' > $@
+
+.PHONY: six
+six: $(TB_OUT)/$(SIX_CASE)/expected.hex $(if $(filter team,$(TB_SIM)),$(TB_OUT)/six_files.f,$(SIX_VL_BIN))
+	mkdir -p $(SIX_RUN_DIR)
+ifeq ($(TB_SIM),team)
+	$(TB_DIR)/run_test.sh six $(SIX_RUN_DIR)/sim.log -- $(TEAM_SIM_SIX_RUN) $(SIX_PLUSARGS)
+else
+	$(TB_DIR)/run_test.sh six $(SIX_RUN_DIR)/sim.log -- \
+	  $(SIX_VL_BIN) +verilator+seed+$(TB_SEED) $(SIX_PLUSARGS)
+endif
+
+.DEFAULT_GOAL := $(fence_default_goal)

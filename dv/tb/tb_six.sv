@@ -1,0 +1,574 @@
+// ============================================================================
+// tb_six.sv : six blocks sharing one shift-power token
+// ============================================================================
+
+`timescale 1ps / 1ps
+
+module tb_six;
+  import tb_pkg::*;
+
+  localparam int unsigned NUM_BLOCKS = 6;
+  localparam int unsigned NUM_CHAINS = 128;
+  localparam int unsigned NUM_DOMAINS = 4;
+  localparam int unsigned RELEASE_EDGES = 4;
+  localparam int unsigned EXP_WORDS = 64;
+  localparam int unsigned EXP_VERDICT = 2;
+  localparam int unsigned EXP_REASON = 3;
+  localparam int unsigned EXP_CKPT_COUNT = 5;
+  localparam int unsigned EXP_PAT_DONE = 6;
+  localparam int unsigned EXP_MISR = 7;
+  localparam int unsigned EXP_CHECK = 11;
+  localparam logic [2:0] STATE_TOKEN = 3'd2;
+
+  // ==========================================================================
+  // Clocks and pins
+  // ==========================================================================
+  logic clk = 1'b0;
+
+  always #(CLK_HALF_PS) clk = ~clk;
+
+  logic rst_n = 1'b1;
+  logic axi_rst_n = 1'b1;
+  logic trst_n = 1'b1;
+  logic arb_rst_n = 1'b0;
+  logic pwr_good = 1'b0;
+
+  // Power-up: the resets fall before the first clock edge
+  initial begin
+    #1;
+    rst_n     = 1'b0;
+    axi_rst_n = 1'b0;
+    trst_n    = 1'b0;
+  end
+
+  logic [NUM_BLOCKS-1:0] pwr_req;
+  logic [NUM_BLOCKS-1:0] pwr_gnt;
+  logic [NUM_BLOCKS-1:0] done;
+  logic [NUM_BLOCKS-1:0] busy;
+  logic [NUM_BLOCKS-1:0] pass_rail;
+  logic [NUM_BLOCKS-1:0] fail_rail;
+  logic [NUM_BLOCKS-1:0] test_mode;
+  logic [NUM_BLOCKS-1:0] in_shift;  // scan enable high in any domain
+
+  // ==========================================================================
+  // Settings and results
+  // ==========================================================================
+  string otp_path = "";
+  string exp_path = "";
+  logic [63:0] exp_words[EXP_WORDS];
+  int stuck = 2;  // block whose OTP never answers in run 2
+  int unsigned start_wdog_run2 = 50_000;
+  longint unsigned max_cycles = 64'd400_000;
+  longint unsigned cycle = 0;
+  int run_index = 0;
+  longint unsigned start_cycle = 0;
+  longint unsigned done_cycle[NUM_BLOCKS];
+  bit done_seen[NUM_BLOCKS];
+  int unsigned grant_count[NUM_BLOCKS];
+  int unsigned grant_order[$];
+  int unsigned two_holders = 0;
+  bit setup_req[NUM_BLOCKS];
+  bit check_req[NUM_BLOCKS];
+  bit expect_pass[NUM_BLOCKS];
+
+  function automatic void fail(input string message);
+    tb_error($sformatf("six: %s", message));
+  endfunction
+
+  function automatic void expect_eq(input string what, input logic [63:0] seen,
+                                    input logic [63:0] expected);
+    if (seen !== expected) begin
+      fail($sformatf("%s is 0x%0h, expected 0x%0h", what, seen, expected));
+    end
+  endfunction
+
+  // ==========================================================================
+  // Shared token arbiter
+  // ==========================================================================
+  nsn_pwr_arb #(
+      .NUM_REQ(NUM_BLOCKS)
+  ) u_arb (
+      .i_clk  (clk),
+      .i_rst_n(arb_rst_n),
+      .i_req  (pwr_req),
+      .o_gnt  (pwr_gnt)
+  );
+
+  // ==========================================================================
+  // Blocks, each with its own CUT, OTP and APB models
+  // ==========================================================================
+  for (genvar k = 0; k < NUM_BLOCKS; k++) begin : g_block
+    logic                          psel;
+    logic                          penable;
+    logic                          pwrite;
+    logic        [           11:0] paddr;
+    logic        [           31:0] pwdata;
+    logic        [            3:0] pstrb;
+    logic        [            2:0] pprot;
+    logic        [           31:0] prdata;
+    logic                          pready;
+    logic                          pslverr;
+    logic                          otp_req;
+    logic        [           15:0] otp_addr;
+    logic                          otp_gnt;
+    logic                          otp_rvalid;
+    logic        [           15:0] otp_raddr;
+    logic        [           38:0] otp_rdata;
+    logic        [ NUM_CHAINS-1:0] chain_si;
+    logic        [ NUM_CHAINS-1:0] chain_so;
+    logic        [NUM_DOMAINS-1:0] cut_clk;
+    logic        [NUM_DOMAINS-1:0] scan_en;
+    logic        [            7:0] xb_sel;
+    logic        [           15:0] xb_rnd;
+    logic        [            7:0] tp_en;
+    logic        [            7:0] tp_rnd;
+    logic                          part_rst_n;
+    logic        [           15:0] adc_data = '0;
+    logic                          adc_valid = 1'b0;
+    logic                          block_in_reset;
+    int unsigned                   high_edges = 0;
+
+    always @(posedge clk) begin
+      high_edges <= rst_n ? high_edges + 1 : 0;
+    end
+
+    assign block_in_reset = !rst_n || (high_edges < RELEASE_EDGES);
+
+    nsn_top u_dut (
+        .i_clk          (clk),
+        .i_rst_n        (rst_n),
+        .i_axi_rst_n    (axi_rst_n),
+        .i_autostart    (1'b1),
+        .i_otp_base     (16'h0100),
+        .i_tck          (1'b0),
+        .i_trst_n       (trst_n),
+        .i_tms          (1'b1),
+        .i_tdi          (1'b0),
+        .o_tdo          (),
+        .o_tdo_en       (),
+        .i_psel         (psel),
+        .i_penable      (penable),
+        .i_pwrite       (pwrite),
+        .i_paddr        (paddr),
+        .i_pwdata       (pwdata),
+        .i_pstrb        (pstrb),
+        .i_pprot        (pprot),
+        .o_prdata       (prdata),
+        .o_pready       (pready),
+        .o_pslverr      (pslverr),
+        .i_pwr_good     (pwr_good),
+        .i_sm_start     (1'b0),
+        .i_sm_abort     (1'b0),
+        .o_done         (done[k]),
+        .o_pass_rail    (pass_rail[k]),
+        .o_fail_rail    (fail_rail[k]),
+        .o_busy         (busy[k]),
+        .o_irq          (),
+        .o_pwr_req      (pwr_req[k]),
+        .i_pwr_gnt      (pwr_gnt[k]),
+        .o_otp_req      (otp_req),
+        .o_otp_addr     (otp_addr),
+        .i_otp_gnt      (otp_gnt),
+        .i_otp_rvalid   (otp_rvalid),
+        .i_otp_raddr    (otp_raddr),
+        .i_otp_rdata    (otp_rdata),
+        .o_chain_si     (chain_si),
+        .i_chain_so     (chain_so),
+        .o_cut_clk      (cut_clk),
+        .o_scan_en      (scan_en),
+        .o_test_mode    (test_mode[k]),
+        .o_xb_sel       (xb_sel),
+        .o_xb_rnd       (xb_rnd),
+        .o_tp_en        (tp_en),
+        .o_tp_rnd       (tp_rnd),
+        .o_part_rst_n   (part_rst_n),
+        .i_tester_si    (8'h00),
+        .o_tester_so    (),
+        .o_tester_strobe(),
+        .i_part_awid    (4'h0),
+        .i_part_awaddr  (32'h0),
+        .i_part_awlen   (8'h0),
+        .i_part_awsize  (3'd3),
+        .i_part_awburst (2'd1),
+        .i_part_awlock  (1'b0),
+        .i_part_awcache (4'h0),
+        .i_part_awprot  (3'h0),
+        .i_part_awqos   (4'h0),
+        .i_part_awvalid (1'b0),
+        .o_part_awready (),
+        .o_ic_awid      (),
+        .o_ic_awaddr    (),
+        .o_ic_awlen     (),
+        .o_ic_awsize    (),
+        .o_ic_awburst   (),
+        .o_ic_awlock    (),
+        .o_ic_awcache   (),
+        .o_ic_awprot    (),
+        .o_ic_awqos     (),
+        .o_ic_awvalid   (),
+        .i_ic_awready   (1'b1),
+        .i_part_wdata   (64'h0),
+        .i_part_wstrb   (8'h0),
+        .i_part_wlast   (1'b0),
+        .i_part_wvalid  (1'b0),
+        .o_part_wready  (),
+        .o_ic_wdata     (),
+        .o_ic_wstrb     (),
+        .o_ic_wlast     (),
+        .o_ic_wvalid    (),
+        .i_ic_wready    (1'b1),
+        .i_ic_bid       (4'h0),
+        .i_ic_bresp     (2'b00),
+        .i_ic_bvalid    (1'b0),
+        .o_ic_bready    (),
+        .o_part_bid     (),
+        .o_part_bresp   (),
+        .o_part_bvalid  (),
+        .i_part_bready  (1'b1),
+        .i_part_arid    (4'h0),
+        .i_part_araddr  (32'h0),
+        .i_part_arlen   (8'h0),
+        .i_part_arsize  (3'd3),
+        .i_part_arburst (2'd1),
+        .i_part_arlock  (1'b0),
+        .i_part_arcache (4'h0),
+        .i_part_arprot  (3'h0),
+        .i_part_arqos   (4'h0),
+        .i_part_arvalid (1'b0),
+        .o_part_arready (),
+        .o_ic_arid      (),
+        .o_ic_araddr    (),
+        .o_ic_arlen     (),
+        .o_ic_arsize    (),
+        .o_ic_arburst   (),
+        .o_ic_arlock    (),
+        .o_ic_arcache   (),
+        .o_ic_arprot    (),
+        .o_ic_arqos     (),
+        .o_ic_arvalid   (),
+        .i_ic_arready   (1'b1),
+        .i_ic_rid       (4'h0),
+        .i_ic_rdata     (64'h0),
+        .i_ic_rresp     (2'b00),
+        .i_ic_rlast     (1'b0),
+        .i_ic_rvalid    (1'b0),
+        .o_ic_rready    (),
+        .o_part_rid     (),
+        .o_part_rdata   (),
+        .o_part_rresp   (),
+        .o_part_rlast   (),
+        .o_part_rvalid  (),
+        .i_part_rready  (1'b1)
+    );
+
+    nsn_cut u_cut (
+        .i_clk      (cut_clk),
+        .i_se       (scan_en),
+        .i_si       (chain_si),
+        .o_so       (chain_so),
+        .i_rst_n    (part_rst_n),
+        .i_test_mode(test_mode[k]),
+        .i_xb_sel   (xb_sel),
+        .i_xb_rnd   (xb_rnd),
+        .i_tp_en    (tp_en),
+        .i_tp_rnd   (tp_rnd),
+        .i_adc_data (adc_data),
+        .i_adc_valid(adc_valid),
+        .i_cfg_we   (1'b0),
+        .i_cfg_addr (5'd0),
+        .i_cfg_wdata(32'd0),
+        .o_det_valid(),
+        .o_peak_bin (),
+        .o_crc      ()
+    );
+
+    // ADC data is random, its valid strobe high in test mode as the model
+    // assumes
+    always @(posedge clk) begin
+      #(DRIVE_SKEW_PS);
+      adc_data  = 16'($urandom);
+      adc_valid = test_mode[k] || ($urandom_range(1) == 1);
+    end
+
+    tb_apb_bfm u_apb (
+        .i_clk           (clk),
+        .i_block_in_reset(block_in_reset),
+        .o_psel          (psel),
+        .o_penable       (penable),
+        .o_pwrite        (pwrite),
+        .o_paddr         (paddr),
+        .o_pwdata        (pwdata),
+        .o_pstrb         (pstrb),
+        .o_pprot         (pprot),
+        .i_prdata        (prdata),
+        .i_pready        (pready),
+        .i_pslverr       (pslverr)
+    );
+
+    tb_otp_bfm u_otp (
+        .i_clk           (clk),
+        .i_block_in_reset(block_in_reset),
+        .i_req           (otp_req),
+        .i_addr          (otp_addr),
+        .o_gnt           (otp_gnt),
+        .o_rvalid        (otp_rvalid),
+        .o_raddr         (otp_raddr),
+        .o_rdata         (otp_rdata)
+    );
+
+    // ------------------------------------------------------------------------
+    // Per-block steps, requested by the main sequence
+    // ------------------------------------------------------------------------
+    initial begin
+      if (!$value$plusargs("OTP0=%s", otp_path)) begin
+        $fatal(1, "tb_six needs +OTP0");
+      end
+      u_otp.load_image(otp_path);
+    end
+
+    always begin
+      wait (setup_req[k]);
+      if (start_wdog_run2 != 0) begin
+        u_apb.write_ok(REG_START_WDOG, start_wdog_run2);
+      end
+      u_otp.silent = (k == stuck);
+      setup_req[k] = 1'b0;
+    end
+
+    always begin : check_block
+      logic  [31:0] status;
+      logic  [31:0] low;
+      logic  [31:0] high;
+      logic  [31:0] value;
+      string        name;
+      wait (check_req[k]);
+      name = $sformatf("run %0d block %0d", run_index, k);
+      expect_eq({name, " o_done"}, 64'(done[k]), 64'(1));
+      u_apb.read_ok(REG_STATUS, status);
+      u_apb.read_ok(REG_MISR_LO, low);
+      u_apb.read_ok(REG_MISR_HI, high);
+      expect_eq({name, " STATUS.DONE"}, 64'(status[ST_DONE]), 64'(1));
+      expect_eq({name, " STATUS.SOURCE"}, 64'(status[ST_SOURCE_LSB+:2]), 64'(SOURCE_PWR_GOOD));
+      if (expect_pass[k]) begin
+        expect_eq({name, " rails"}, 64'({pass_rail[k], fail_rail[k]}),
+                  64'(exp_words[EXP_VERDICT][0] ? RAILS_PASS : RAILS_FAIL));
+        expect_eq({name, " STATUS.PASS"}, 64'(status[ST_PASS]), 64'(exp_words[EXP_VERDICT][0]));
+        expect_eq({name, " STATUS.REASON"}, 64'(status[ST_REASON_LSB+:4]), exp_words[EXP_REASON]);
+        expect_eq({name, " MISR"}, {high, low}, exp_words[EXP_MISR]);
+        u_apb.read_ok(REG_CKPT_COUNT, value);
+        expect_eq({name, " CKPT_COUNT"}, 64'(value[15:0]), exp_words[EXP_CKPT_COUNT]);
+        u_apb.read_ok(REG_PAT_DONE, value);
+        expect_eq({name, " PAT_DONE"}, 64'(value[19:0]), exp_words[EXP_PAT_DONE]);
+      end else begin
+        expect_eq({name, " rails"}, 64'({pass_rail[k], fail_rail[k]}), 64'(RAILS_FAIL));
+        expect_eq({name, " STATUS.PASS"}, 64'(status[ST_PASS]), 64'(0));
+        expect_eq({name, " STATUS.REASON"}, 64'(status[ST_REASON_LSB+:4]), 64'(REASON_START_WDOG));
+      end
+      $display("RESULT: %s: verdict at cycle %0d (%0d after the start), %s, reason %0d, MISR %016h",
+               name, done_cycle[k], done_cycle[k] - start_cycle, status[ST_PASS] ? "pass" : "fail",
+               status[ST_REASON_LSB+:4], {high, low});
+      check_req[k] = 1'b0;
+    end
+
+    // ------------------------------------------------------------------------
+    // Checks of every block
+    // ------------------------------------------------------------------------
+    // Shift pulses draw the shift power, so they need this block's grant.
+    // The enable and the grant are taken half a cycle before the edge.
+    logic [NUM_DOMAINS-1:0] scan_en_low_phase = '0;
+    logic                   gnt_low_phase = 1'b0;
+
+    always @(negedge clk) begin
+      scan_en_low_phase = scan_en;
+      gnt_low_phase     = pwr_gnt[k];
+    end
+
+    for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_domain
+      always @(posedge cut_clk[d]) begin
+        if (!block_in_reset && scan_en_low_phase[d] === 1'b1 && gnt_low_phase !== 1'b1) begin
+          fail($sformatf("block %0d: shift pulse in domain %0d without the grant", k, d));
+        end
+      end
+    end
+
+    assign in_shift[k] = (scan_en != '0);
+
+    a_rails_complement :
+    assert property (@(posedge clk) disable iff (block_in_reset) pass_rail[k] !== fail_rail[k])
+    else fail($sformatf("block %0d: rails read (%b, %b)", k, pass_rail[k], fail_rail[k]));
+
+    a_pass_needs_done :
+    assert property (@(posedge clk) disable iff (block_in_reset) pass_rail[k] |-> done[k])
+    else fail($sformatf("block %0d: pass rail without o_done", k));
+
+    a_part_out_of_reset_in_test :
+    assert property (@(posedge clk) disable iff (block_in_reset) test_mode[k] |-> part_rst_n)
+    else fail($sformatf("block %0d: partition reset low in test mode", k));
+  end
+
+  // ==========================================================================
+  // Token and verdict monitors
+  // ==========================================================================
+  logic [NUM_BLOCKS-1:0] gnt_q = '0;
+  logic [NUM_BLOCKS-1:0] done_q = '0;
+
+  // The arbiter's reset is synchronous, so its grants are known from the
+  // edge after the first one with the reset low.
+  bit arb_reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (arb_reset_seen && ($countones(pwr_gnt) > 1 || $isunknown(pwr_gnt))) begin
+      two_holders++;
+      if (two_holders <= 4) begin
+        fail($sformatf("token grants %b at cycle %0d", pwr_gnt, cycle));
+      end
+    end
+    if ($countones(in_shift) > 1) begin
+      fail($sformatf("blocks %b shift at once at cycle %0d", in_shift, cycle));
+    end
+    for (int k = 0; k < NUM_BLOCKS; k++) begin
+      if (pwr_gnt[k] === 1'b1 && gnt_q[k] !== 1'b1) begin
+        grant_count[k]++;
+        grant_order.push_back(k);
+      end
+      if (done[k] === 1'b1 && done_q[k] !== 1'b1 && !done_seen[k]) begin
+        done_seen[k]  = 1'b1;
+        done_cycle[k] = cycle;
+      end
+    end
+    gnt_q  = pwr_gnt;
+    done_q = done;
+    if (arb_rst_n === 1'b0) arb_reset_seen = 1'b1;
+    if (cycle > max_cycles) begin
+      $fatal(1, "WATCHDOG: six passed its limit of %0d cycles", max_cycles);
+    end
+  end
+
+  // ==========================================================================
+  // Main sequence
+  // ==========================================================================
+  task automatic wait_cycles(input int unsigned n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  function automatic int unsigned part_rst_cycles();
+    logic [38:0] codeword;
+    codeword = g_block[0].u_otp.mem[16'h0100+16'd6];
+    return (codeword[31:16] == 0) ? 1 : int'(codeword[31:16]);
+  endfunction
+
+  // Starts all six blocks together from power good and checks each verdict
+  task automatic run_all(input int index, input longint unsigned limit);
+    longint unsigned last;
+    bit              all_done;
+    run_index = index;
+    grant_order.delete();
+    for (int k = 0; k < NUM_BLOCKS; k++) begin
+      done_seen[k]   = 1'b0;
+      grant_count[k] = 0;
+    end
+
+    @(posedge clk);
+    start_cycle = cycle;
+    #(DRIVE_SKEW_PS);
+    pwr_good = 1'b1;
+
+    all_done = 1'b0;
+    for (longint unsigned i = 0; i < limit && !all_done; i++) begin
+      @(posedge clk);
+      all_done = 1'b1;
+      for (int k = 0; k < NUM_BLOCKS; k++) all_done &= done_seen[k];
+    end
+    if (!all_done) begin
+      fail($sformatf("run %0d: not every block gave a verdict within %0d cycles", index, limit));
+    end
+    wait_cycles(4);
+
+    for (int k = 0; k < NUM_BLOCKS; k++) check_req[k] = 1'b1;
+    for (int k = 0; k < NUM_BLOCKS; k++) wait (!check_req[k]);
+
+    last = 0;
+    for (int k = 0; k < NUM_BLOCKS; k++) begin
+      if (done_seen[k] && done_cycle[k] > last) last = done_cycle[k];
+      if (expect_pass[k]) begin
+        expect_eq($sformatf("run %0d block %0d grants", index, k), 64'(grant_count[k]), 64'(1));
+      end else begin
+        expect_eq($sformatf("run %0d block %0d grants", index, k), 64'(grant_count[k]), 64'(0));
+      end
+    end
+    $display("RESULT: run %0d: grant order %p, last verdict %0d cycles after the start (%0.3f ms)",
+             index, grant_order, last - start_cycle,
+             real'(last - start_cycle) * real'(CLK_PERIOD_PS) * 1.0e-9);
+  endtask
+
+  initial begin : main
+    int unsigned     value;
+    longint unsigned limit;
+    longint unsigned bound;
+
+    void'($value$plusargs("OTP0=%s", otp_path));
+    if (!$value$plusargs("EXP0=%s", exp_path)) begin
+      $fatal(1, "tb_six needs +EXP0");
+    end
+    if ($value$plusargs("SIX_STUCK=%d", value)) stuck = value;
+    if ($value$plusargs("SIX_START_WDOG=%d", value)) start_wdog_run2 = value;
+    if ($value$plusargs("MAX_CYCLES=%d", limit)) max_cycles = limit;
+    for (int n = 0; n < EXP_WORDS; n++) exp_words[n] = 'x;
+    $readmemh(exp_path, exp_words);
+    for (int n = 0; n <= EXP_CHECK; n++) begin
+      if ($isunknown(exp_words[n])) $fatal(1, "EXPECT: word %0d missing in %s", n, exp_path);
+    end
+    if (exp_words[EXP_VERDICT] != 1) begin
+      $fatal(1, "EXPECT: the case of tb_six must pass");
+    end
+    for (int k = 0; k < NUM_BLOCKS; k++) begin
+      setup_req[k] = 1'b0;
+      check_req[k] = 1'b0;
+    end
+    $display("TEST: six, %0d blocks, block %0d stuck in run 2, START_WDOG %0d in run 2",
+             NUM_BLOCKS, stuck, start_wdog_run2);
+
+    // power-up
+    wait_cycles(10);
+    #(DRIVE_SKEW_PS);
+    axi_rst_n = 1'b1;
+    trst_n    = 1'b1;
+    rst_n     = 1'b1;
+    arb_rst_n = 1'b1;
+    wait_cycles(20);
+
+    // run 1: every block good
+    for (int k = 0; k < NUM_BLOCKS; k++) expect_pass[k] = 1'b1;
+    run_all(1, 200_000);
+
+    // run 2: one block's OTP never answers, so it fails by its own start
+    // watchdog and never asks for the token
+    @(posedge clk);
+    #(DRIVE_SKEW_PS);
+    pwr_good = 1'b0;
+    wait_cycles(10);
+    for (int k = 0; k < NUM_BLOCKS; k++) setup_req[k] = 1'b1;
+    for (int k = 0; k < NUM_BLOCKS; k++) wait (!setup_req[k]);
+    for (int k = 0; k < NUM_BLOCKS; k++) expect_pass[k] = (k != stuck);
+    bound = longint'((start_wdog_run2 != 0) ? start_wdog_run2 : 32'd4_000_000) + 9_500_000 +
+        part_rst_cycles() + 64;
+    run_all(2, bound + 1000);
+    if (done_cycle[stuck] - start_cycle > bound) begin
+      fail($sformatf(
+           "stuck block's verdict after %0d cycles, bound %0d",
+           done_cycle[stuck] - start_cycle,
+           bound
+           ));
+    end
+    $display("RESULT: run 2: stuck block %0d failed %0d cycles after the start, START_WDOG %0d",
+             stuck, done_cycle[stuck] - start_cycle, start_wdog_run2);
+
+    if (tb_errors != 0) begin
+      $fatal(1, "FAIL six: %0d errors", tb_errors);
+    end
+    $display("PASS six");
+    $finish;
+  end
+
+endmodule
