@@ -12,3 +12,7 @@ TEAM_SIM_RUN     = $(TEAM_SIM) sim $(TEAM_SIM_FLAGS) --seed $(TB_SEED) -f $(TB_O
 
 # Random two-state start of the block, checked against a four-state run
 TEAM_SIM_RAND    = --two-state=random:$(TB_SEED) --two-state-module nsn_top
+
+# Six-block testbench of the token arbiter
+TEAM_SIM_SIX_RUN = $(TEAM_SIM) sim $(subst --top tb_top,--top tb_six,$(TEAM_SIM_FLAGS)) \
+                   --seed $(TB_SEED) -f $(TB_OUT)/six_files.f
