@@ -29,6 +29,8 @@ MASK32  = (1 << 32) - 1
 MASK64  = (1 << 64) - 1
 MASK128 = (1 << 128) - 1
 
+MASK_CODE_STEPS = 2
+
 DIVIDE      = {0: 2, 1: 4, 2: 8, 3: 2}
 BUDGET_PCT  = {0: 50.0, 1: 25.0, 2: 12.5, 3: 50.0}
 GROUP_CAP   = {0: 16, 1: 8, 2: 4, 3: 16}
@@ -349,6 +351,20 @@ class Config:
     def init_advances(self):
         return self.comp_init_adv if self.comp_init_adv else 8
 
+    @property
+    def code_steps(self):
+        return MASK_CODE_STEPS if self.comp_mode and self.comp_mask_en else 0
+
+    @property
+    def pre_steps(self):
+        """Ring steps of a compression pattern before its first stimulus advance."""
+        return self.code_steps + self.init_advances if self.comp_mode else 0
+
+    @property
+    def comp_steps(self):
+        """Injecting ring steps of one compression shift phase."""
+        return self.pre_steps + self.shift_len if self.comp_mode else 0
+
     def pulses(self):
         """Capture pulse order, one domain index per pulse."""
         order = []
@@ -469,6 +485,18 @@ def sequencer_cycles(cfg):
 # Run description and result
 # =============================================================================
 
+FAULT_KINDS = ("invert", "x")
+
+
+@dataclass
+class ChainFault:
+    """A chain output seen wrong at the pin in the unloads first to last."""
+    channel: int
+    kind:    str = "invert"
+    first:   int = 0
+    last:    int = MASK32
+
+
 @dataclass
 class RunSpec:
     cfg:         Config
@@ -476,6 +504,7 @@ class RunSpec:
     reseeds:     list = field(default_factory=list)   # (pattern, seed)
     masks:       list = field(default_factory=list)   # (pattern, mask)
     tester_in:   object = None                        # callable(phase, index)
+    faults:      list = field(default_factory=list)   # ChainFault
 
 
 @dataclass
@@ -483,6 +512,7 @@ class Stimulus:
     channel:      np.ndarray  # (P + 1, L, 16) uint8, channel bits packed
     ring_at_load: list        # ring state used by each load advance
     toggles:      np.ndarray  # (P + 1, L) kept toggles per advance
+    mask_codes:   list = field(default_factory=list)  # code before each phase
 
     def bits(self, first, last):
         return np.unpackbits(self.channel[first:last], axis=-1,
@@ -499,6 +529,8 @@ class Result:
     misr_by_pat:   list
     tester_so:     np.ndarray  # (P, L) uint8, unloads of patterns 0 to P - 1
     toggle_rate:   float
+    tester_so_x:   np.ndarray = None  # (P, L) uint8, outputs an X chain reaches
+    misr_known:    bool = True
 
     @property
     def num_ckpts(self):
@@ -519,22 +551,28 @@ def generate_stimulus(spec, taps):
     channel = bytearray()
     toggles = np.zeros((P + 1, L), dtype=np.int32)
     ring_at_load = []
+    mask_codes = []
     tester = None
     if cfg.comp_mode:
         tester = spec.tester_in or (lambda phase, index: 0)
-    index = 0
 
     prpg.load(spec.seed)
     for phase in range(P + 1):
         if phase in reseeds:
             prpg.load(reseeds[phase])
+        index = 0
+        code = None
         if tester:
-            index = 0
+            # cleared ring, mask-code steps, initialization steps
             prpg.r = 0
-            pre_steps = (2 if cfg.comp_mask_en else 0) + cfg.init_advances
-            for _ in range(pre_steps):
-                prpg.ring_advance(tester(phase, index))
+            code = 0
+            for step in range(cfg.pre_steps):
+                value = tester(phase, index) & 0xFF
+                if step < cfg.code_steps:
+                    code |= value << (8 * step)
+                prpg.ring_advance(value)
                 index += 1
+        mask_codes.append(code if cfg.code_steps else None)
         ring_at_load.append(prpg.r)
         row = toggles[phase]
         for k in range(L):
@@ -543,7 +581,22 @@ def generate_stimulus(spec, taps):
             channel += prpg.ch.to_bytes(16, "little")
 
     array = np.frombuffer(bytes(channel), dtype=np.uint8).reshape(P + 1, L, 16)
-    return Stimulus(array, ring_at_load, toggles)
+    return Stimulus(array, ring_at_load, toggles, mask_codes)
+
+
+def mask_code_channels(code):
+    """Channels masked by a 16-bit mask code; bits 13:7 are ignored."""
+    kind = (code >> 14) & 3
+    one = 1 << (code & 0x7F)
+    return (0, one, MASK128 ^ one, MASK128)[kind]
+
+
+def unload_mask(cfg, masks, stimulus, pattern):
+    """Mask in force over the unload of a pattern."""
+    mask = cfg.static_mask | mask_for(masks, pattern)
+    if cfg.code_steps and stimulus.mask_codes:
+        mask |= mask_code_channels(stimulus.mask_codes[pattern + 1])
+    return mask & MASK128
 
 
 def check_reseeds(reseeds, pat_count):
@@ -575,6 +628,12 @@ def pattern_pins(cfg, stimulus):
             "tp_en":     tp_en,
         })
     return pins
+
+
+def check_faults(faults):
+    for fault in faults:
+        if fault.kind not in FAULT_KINDS or not 0 <= fault.channel < NUM_CHAINS:
+            raise ValueError(f"bad chain fault {fault}")
 
 
 def mask_for(masks, pattern):
@@ -693,10 +752,13 @@ def run_model(spec, taps, cut, block=256):
     poly = taps.misr_poly64
     K, C = cfg.num_ckpts, cfg.ckpt_interval
 
+    check_faults(spec.faults)
     m = 0
     checkpoints = []
     misr_by_pat = []
     tester_so = np.zeros((P, L), dtype=np.uint8)
+    tester_so_x = np.zeros((P, L), dtype=np.uint8)
+    misr_known = True
 
     for first in range(0, P, block):
         last = min(first + block, P)
@@ -705,15 +767,30 @@ def run_model(spec, taps, cut, block=256):
         response = np.asarray(cut.capture(state, pulses,
                                           capture_pins(pins[first:last])))
         samples = scan.unload(response, bits[1:], L)
+        unknown = np.zeros(samples.shape, dtype=bool) if spec.faults else None
 
         for p in range(first, last):
-            mask = cfg.static_mask | mask_for(masks, p)
+            for fault in spec.faults:
+                if fault.first <= p <= fault.last:
+                    if fault.kind == "invert":
+                        samples[p - first, :, fault.channel] ^= 1
+                    else:
+                        unknown[p - first, :, fault.channel] = True
+            mask = unload_mask(cfg, masks, stimulus, p)
             if mask:
-                samples[p - first] &= 1 - int_to_bits(mask, NUM_CHAINS)
+                keep = 1 - int_to_bits(mask, NUM_CHAINS)
+                samples[p - first] &= keep
+                if unknown is not None:
+                    unknown[p - first] &= keep.astype(bool)
 
         outputs = ((samples.astype(np.int32) @ tcodes) & 1).astype(np.uint8)
         tester_so[first:last] = np.packbits(outputs, axis=-1,
                                             bitorder="little")[..., 0]
+        if unknown is not None and unknown.any():
+            reached = ((unknown.astype(np.int32) @ tcodes) > 0).astype(np.uint8)
+            tester_so_x[first:last] = np.packbits(reached, axis=-1,
+                                                  bitorder="little")[..., 0]
+            misr_known = False
         beats = pack_rows(samples[:, :, :64] ^ samples[:, :, 64:])
 
         for p in range(first, last):
@@ -726,4 +803,4 @@ def run_model(spec, taps, cut, block=256):
     advances = stimulus.toggles.size
     rate = float(stimulus.toggles.sum()) / (NUM_CHAINS * advances)
     return Result(cfg, stimulus, pins, checkpoints, m, misr_by_pat,
-                  tester_so, rate)
+                  tester_so, rate, tester_so_x, misr_known)

@@ -33,11 +33,29 @@ expected.hex   the same values for $readmemh, 64-bit words, 16 digits:
 stimulus.hex   channel register after every stimulus advance, one line
                "PHASE ADVANCE VALUE" in hex (written for short runs or on
                request)
-tester_so.hex  tester outputs per unload sample, "PATTERN SAMPLE VALUE"
-               for the unload of each pattern (same condition)
-tester_in.hex  compression mode only: the tester input byte of every ring
+tester_so.hex  tester outputs per unload sample, "PATTERN SAMPLE VALUE
+               XMASK" for the unload of each pattern (same condition);
+               XMASK marks the outputs an unmasked X chain reaches
+tester_si.hex  compression mode only: the tester input byte of every ring
                step, "PHASE STEP VALUE", mask-code and initialization
                advances first
+cubes.hex      care bits of the solved cubes, "PHASE EDGE CHANNEL VALUE"
+faults.hex     chains seen inverted and unknown per unload, "PATTERN FLIP
+               XSEL" (128 bits each), with tester_so_good.hex, the tester
+               outputs of the run without faults
+
+Compression cases take these keys besides the configuration:
+
+tester_in_seed  seed of the random tester inputs (default 1)
+tester_in       {phase: [bytes]}, the inputs of whole shift phases
+mask_codes      [{unload: p, code: c}], the mask code of the window before
+                shift phase p + 1, all 16 bits as given; a cube solved in
+                the same phase may change bits 13:7
+cubes           [{phase: p, seed: s, fraction: f}], a random cube with care
+                bits f x 8 x L (default 0.4), solved into the phase's inputs
+faults          [{chain: c, kind: invert or x, unloads: [first, last]}],
+                a chain output seen inverted or unknown at the pin; the
+                goldens come from the run without faults
 """
 
 import argparse
@@ -53,9 +71,9 @@ import yaml
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
 import otp_image                                        # noqa: E402
-from nsn_model import (BUDGET_PCT, Config, REASON_CODE,  # noqa: E402
-                       REPO_ROOT, RUN_WDOG_RST, RunSpec, Taps, run_model,
-                       sequencer_cycles, to_int, window_cycles)
+from nsn_model import (BUDGET_PCT, ChainFault, Config,  # noqa: E402
+                       REASON_CODE, REPO_ROOT, RUN_WDOG_RST, RunSpec, Taps,
+                       run_model, sequencer_cycles, to_int, window_cycles)
 
 CASES_DIR = REPO_ROOT / "dv" / "tests" / "cases"
 FIXTURE   = REPO_ROOT / "build" / "fixture"
@@ -238,9 +256,82 @@ def write_rows(path, table, digits):
 
 def tester_inputs(case, cfg):
     """Tester input bytes per shift phase, one per ring step of the phase."""
-    steps = (2 if cfg.comp_mask_en else 0) + cfg.init_advances + cfg.shift_len
+    steps = cfg.comp_steps
     rng = np.random.default_rng(to_int(case.get("tester_in_seed", 1)))
-    return rng.integers(0, 256, (cfg.pat_count + 1, steps), dtype=np.uint8)
+    table = rng.integers(0, 256, (cfg.pat_count + 1, steps), dtype=np.uint8)
+    for phase, values in (case.get("tester_in") or {}).items():
+        values = [to_int(v) for v in values]
+        if len(values) != steps:
+            raise ValueError(f"tester_in of phase {phase} has {len(values)} "
+                             f"values, the phase has {steps} ring steps")
+        table[to_int(phase)] = values
+    for item in case.get("mask_codes", []) or []:
+        if not cfg.code_steps:
+            raise ValueError("mask_codes need comp_mask_en")
+        phase = to_int(item["unload"]) + 1
+        code = to_int(item["code"]) & 0xFFFF
+        table[phase, 0] = code & 0xFF
+        table[phase, 1] = code >> 8
+    return table
+
+
+def solve_cubes(case, cfg, taps, table):
+    """Solves each cube into its phase's inputs; returns the care bits."""
+    items = case.get("cubes", []) or []
+    if not items:
+        return []
+    import cube_solver
+    cmap = cube_solver.CompressionMap(taps, cfg)
+    care = []
+    for item in items:
+        phase = to_int(item["phase"])
+        rng = random.Random(to_int(item.get("seed", phase)))
+        count = cube_solver.care_count(cfg, float(item.get("fraction",
+                                                       cube_solver.CARE_FRACTION)))
+        cube = cube_solver.random_cube(rng, cfg, count)
+        fixed = None
+        if cfg.code_steps:
+            fixed = cube_solver.code_variables(int(table[phase, 0]) | (int(table[phase, 1]) << 8))
+        tester = cmap.solve(cube, fixed, rng)
+        if tester is None:
+            raise SystemExit(f"error: the cube of phase {phase} has no solution")
+        if not cube_solver.care_bits_hold(cube_solver.model_stimulus(taps, cfg, tester), cube):
+            raise SystemExit(f"error: the solution of phase {phase} fails on the model")
+        table[phase] = tester
+        care += [(phase, edge, channel, value) for channel, edge, value in cube]
+    return care
+
+
+def faults_from_case(case):
+    faults = []
+    for item in case.get("faults", []) or []:
+        first, last = item.get("unloads", [0, (1 << 32) - 1])
+        faults.append(ChainFault(to_int(item["chain"]), item.get("kind", "invert"),
+                                 to_int(first), to_int(last)))
+    return faults
+
+
+def write_faults(path, faults, pat_count):
+    """Chains seen inverted and unknown in each unload, "PATTERN FLIP XSEL"."""
+    with open(path, "w") as f:
+        for p in range(pat_count):
+            flip = xsel = 0
+            for fault in faults:
+                if fault.first <= p <= fault.last:
+                    if fault.kind == "invert":
+                        flip ^= 1 << fault.channel
+                    else:
+                        xsel |= 1 << fault.channel
+            f.write(f"{p:05x} {flip:032x} {xsel:032x}\n")
+
+
+def write_tester_so(path, result):
+    unknown = result.tester_so_x
+    with open(path, "w") as f:
+        for p in range(result.tester_so.shape[0]):
+            for k in range(result.tester_so.shape[1]):
+                xmask = int(unknown[p, k]) if unknown is not None else 0
+                f.write(f"{p:05x} {k:03x} {int(result.tester_so[p, k]):02x} {xmask:02x}\n")
 
 
 # =============================================================================
@@ -269,16 +360,24 @@ def run_case(case, args, taps=None, cut=None, log=print):
         masks = masks_from_case(case)
         cfg.reseed_count = len(reseeds)
         cfg.mask_count = len(masks)
+        faults = faults_from_case(case)
         spec = RunSpec(cfg, seed, reseeds, masks)
         tester_table = None
+        care_bits = []
         if cfg.comp_mode:
             tester_table = tester_inputs(case, cfg)
+            care_bits = solve_cubes(case, cfg, taps, tester_table)
             spec.tester_in = lambda phase, index: int(tester_table[phase, index])
 
         started = time.time()
         if case.get("signatures", True):
+            # goldens from the run without faults, results from the one with
             result = run_model(spec, taps, cut)
             checkpoints, final = result.checkpoints, result.final
+            good = result
+            if faults:
+                spec.faults = faults
+                result = run_model(spec, taps, cut)
         else:
             checkpoints, final = [0] * cfg.num_ckpts, 0
         log(f"{name}: model {time.time() - started:.1f} s")
@@ -320,7 +419,7 @@ def run_case(case, args, taps=None, cut=None, log=print):
     reading = otp_image.evaluate(image, base, signatures)
     if not case.get("signatures", True) and reading.verdict == "pass":
         raise SystemExit("error: a run without signatures cannot pass")
-    if not case.get("signatures", True):
+    if not case.get("signatures", True) or (result is not None and not result.misr_known):
         reading.unchecked += ["verdict", "reason", "first_fail", "misr",
                               "ckpt_buf", "final", "checkpoints"]
 
@@ -374,9 +473,19 @@ def run_case(case, args, taps=None, cut=None, log=print):
         expected["budget_percent"] = BUDGET_PCT[cfg.eff_budget]
         if case.get("write_stimulus") or P * cfg.shift_len <= STIMULUS_LIMIT:
             write_stimulus(out / "stimulus.hex", result)
-            write_rows(out / "tester_so.hex", result.tester_so, 2)
+            write_tester_so(out / "tester_so.hex", result)
+            if faults:
+                write_tester_so(out / "tester_so_good.hex", good)
+                write_faults(out / "faults.hex", faults, cfg.pat_count)
             if tester_table is not None:
-                write_rows(out / "tester_in.hex", tester_table, 2)
+                write_rows(out / "tester_si.hex", tester_table, 2)
+        if care_bits:
+            with open(out / "cubes.hex", "w") as f:
+                for phase, edge, channel, value in care_bits:
+                    f.write(f"{phase:05x} {edge:03x} {channel:02x} {value:x}\n")
+        if cfg.code_steps:
+            expected["mask_codes"] = [f"{c:04x}" for c in result.stimulus.mask_codes]
+        expected["misr_known"] = result.misr_known
     (out / "expected.json").write_text(json.dumps(expected, indent=1) + "\n")
 
     check_intent(case, reading, cycles)

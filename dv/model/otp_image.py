@@ -223,11 +223,10 @@ def evaluate(image, base, signatures=None):
     cfg = Config.from_words(words[1:16])
     out.cfg = cfg
     valid = words[0] == DESC_MARKER and cfg.pat_count and cfg.shift_len
-    desc_ded = any(s == "ded" for n, s in errors if n <= 15)
-    seed_ded = any(s == "ded" for n, s in errors if n in (16, 17))
-    if desc_ded or not valid or seed_ded:
-        out.reason = ("DESC_DED" if desc_ded else
-                      "DESC_INVALID" if not valid else "STREAM_DED")
+    # the initial seed counts as a descriptor word here
+    desc_ded = first_ded is not None
+    if desc_ded or not valid:
+        out.reason = "DESC_DED" if desc_ded else "DESC_INVALID"
         out.ded_addr = None if first_ded is None else base + first_ded
         # words after a double-bit error may or may not be read
         limit = first_ded if first_ded is not None else DESC_END

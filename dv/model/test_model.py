@@ -699,3 +699,296 @@ def test_cases_with_fixture(taps, tmp_path):
         expected, result = nsn_run.run_case(case, args, taps, cut, log=lambda *a: None)
         assert expected["verdict"] == case["expect"]["verdict"]
         assert result.num_ckpts == expected["K"] > 0
+
+
+# =============================================================================
+# Compression mode
+# =============================================================================
+
+def comp_schedule(cfg, taps, tester, seed=0x5555):
+    """Compression stimulus and mask codes step by step from the definition."""
+    ring = nm.Ring(taps.ring64_fb, taps.inj_stage, 64)
+    psh = nm.ByteMap(nm.rows_to_columns(nm.psh_rows(taps), 64))
+    code_steps = 2 if cfg.comp_mask_en else 0
+    init = cfg.comp_init_adv or 8
+    channel, codes = [], []
+    for phase in range(cfg.pat_count + 1):
+        state = 0
+        code = 0
+        for step in range(code_steps + init):
+            value = tester(phase, step)
+            if step < code_steps:
+                code |= value << (8 * step)
+            state = ring.step(state, value)
+        codes.append(code if code_steps else None)
+        rows = []
+        for k in range(cfg.shift_len):
+            # at 50 percent the channel register takes the shifter outright
+            rows.append(psh(state))
+            state = ring.step(state, tester(phase, code_steps + init + k))
+        channel.append(rows)
+    return channel, codes
+
+
+@pytest.mark.parametrize("mask_en,init,budget", [(0, 0, 1), (1, 3, 2), (1, 15, 0), (0, 1, 3)])
+def test_comp_stimulus_schedule(taps, mask_en, init, budget):
+    cfg = nm.Config(pat_count=5, shift_len=11, comp_mode=1, comp_mask_en=mask_en,
+                    comp_init_adv=init, budget=budget)
+    assert cfg.pre_steps == 2 * mask_en + (init or 8)
+    rng = np.random.default_rng(7 + init)
+    table = rng.integers(0, 256, (6, cfg.comp_steps))
+    tester = lambda p, i: int(table[p, i])     # noqa: E731
+    stim = nm.generate_stimulus(nm.RunSpec(cfg, 0x1234, [(2, 0x99)], tester_in=tester), taps)
+    channel, codes = comp_schedule(cfg, taps, tester)
+    for phase in range(cfg.pat_count + 1):
+        for k in range(cfg.shift_len):
+            assert int.from_bytes(stim.channel[phase, k].tobytes(), "little") == channel[phase][k]
+    assert stim.mask_codes == codes
+    # the seed and the reseed never reach a compression pattern
+    other = nm.generate_stimulus(nm.RunSpec(cfg, 0xFEED, tester_in=tester), taps)
+    assert np.array_equal(other.channel, stim.channel)
+
+
+def test_comp_injection_pipeline(taps):
+    """An input of the last stimulus step reaches nothing; the one before it
+    reaches only the last shift edge, through the channel register."""
+    cfg = nm.Config(pat_count=1, shift_len=6, comp_mode=1, comp_init_adv=2)
+    base = nm.generate_stimulus(nm.RunSpec(cfg, 1, tester_in=lambda p, i: 0), taps)
+    assert not base.channel.any()
+    last = cfg.comp_steps - 1
+    for step, first_edge in ((last, None), (last - 1, 5), (0, 0), (2, 1)):
+        stim = nm.generate_stimulus(
+            nm.RunSpec(cfg, 1, tester_in=lambda p, i, s=step: 0x01 if (p, i) == (0, s) else 0), taps)
+        touched = [k for k in range(cfg.shift_len) if stim.channel[0, k].any()]
+        assert (touched[0] if touched else None) == first_edge
+
+
+def test_mask_code_table():
+    full = nm.MASK128
+    assert nm.mask_code_channels(0x0000) == 0
+    assert nm.mask_code_channels(0x3F80) == 0                 # bits 13:7 ignored
+    assert nm.mask_code_channels(0x4000 | 93) == 1 << 93
+    assert nm.mask_code_channels(0x7F80 | 93) == 1 << 93
+    assert nm.mask_code_channels(0x8000 | 5) == full ^ (1 << 5)
+    assert nm.mask_code_channels(0xC000 | 5) == full
+    assert nm.mask_code_channels(0xC07F) == full
+
+
+def test_tcode_sees_odd_and_small_sets(taps):
+    codes = taps.tcode
+    assert all(nm.popcount(c) % 2 == 1 for c in codes)
+    assert all(a != b for a, b in itertools.combinations(codes, 2))
+    rng = random.Random(13)
+    for size in (3, 5, 7, 9):
+        for _ in range(200):
+            value = 0
+            for c in rng.sample(range(nm.NUM_CHAINS), size):
+                value ^= codes[c]
+            assert value != 0
+
+
+def reference_outputs(spec, taps, cut):
+    """Tester outputs, X reach and signature by single bits, from the chains."""
+    cfg = spec.cfg
+    P, L = cfg.pat_count, cfg.shift_len
+    code_steps = 2 if cfg.comp_mode and cfg.comp_mask_en else 0
+    stim = nm.generate_stimulus(spec, taps)
+    chains = {c["channel"]: [0] * len(c["flops"]) for c in cut.chains["channels"]}
+    order = [c["channel"] for c in cut.chains["channels"]]
+    outputs = np.zeros((P, L), dtype=np.uint8)
+    reach = np.zeros((P, L), dtype=np.uint8)
+    m = 0
+    for phase in range(P + 1):
+        code = 0
+        if code_steps:
+            code = spec.tester_in(phase, 0) | (spec.tester_in(phase, 1) << 8)
+        kind, chosen = code >> 14, code & 0x7F
+        for k in range(L):
+            sample = {c: (flops[-1] if flops else 0) for c, flops in chains.items()}
+            ch = int.from_bytes(stim.channel[phase, k].tobytes(), "little")
+            for c, flops in chains.items():
+                if flops:
+                    flops.pop()
+                    flops.insert(0, (ch >> c) & 1)
+            if phase == 0:
+                continue
+            pattern = phase - 1
+            d = 0
+            for c in range(nm.NUM_CHAINS):
+                masked = (cfg.static_mask >> c) & 1
+                for rec_p, rec_m in spec.masks:
+                    if rec_p <= pattern:
+                        masked = ((cfg.static_mask | rec_m) >> c) & 1
+                if code_steps:
+                    masked |= {0: 0, 1: c == chosen, 2: c != chosen, 3: 1}[kind]
+                bit = sample.get(c, 0)
+                unknown = False
+                for fault in spec.faults:
+                    if fault.channel == c and fault.first <= pattern <= fault.last:
+                        if fault.kind == "invert":
+                            bit ^= 1
+                        else:
+                            unknown = True
+                if masked:
+                    continue
+                if unknown:
+                    reach[pattern, k] |= taps.tcode[c]
+                elif bit:
+                    outputs[pattern, k] ^= taps.tcode[c]
+                    d ^= 1 << (c % 64)
+            m = nm.misr_step(m, d, taps.misr_poly64)
+        if phase < P:
+            state = np.array([[b] for c in order for b in chains[c]], dtype=bool)
+            ring = stim.ring_at_load[phase]
+            pins = {"i_xb_sel": np.array([cfg.xb_sel_word()]),
+                    "i_xb_rnd": np.array([ring & 0xFFFF]),
+                    "i_tp_en": np.array([0]),
+                    "i_tp_rnd": np.array([(ring >> 16) & 0xFF])}
+            new = cut.capture(state, cfg.pulses(), pins)[:, 0]
+            row = 0
+            for c in order:
+                n = len(chains[c])
+                chains[c] = [int(v) for v in new[row:row + n]]
+                row += n
+    return outputs, reach, m
+
+
+def test_comp_run_outputs_bit_by_bit(taps):
+    cut = SynthCut(max_len=12)
+    cfg = nm.Config(pat_count=9, shift_len=12, comp_mode=1, comp_mask_en=1, comp_init_adv=3,
+                    budget=1, pulse_mode=[2, 1, 2, 0], static_mask=1 << 9)
+    rng = np.random.default_rng(17)
+    table = rng.integers(0, 256, (10, cfg.comp_steps))
+    codes = {1: 0x0000, 2: 0x4000 | 40, 3: 0x8000 | 40, 4: 0xC000, 5: 0x3F80 | 0x4000 | 41,
+             6: 0x4000 | 100, 7: 0, 8: 0x8000 | 9, 9: 0}
+    for phase, code in codes.items():
+        table[phase, 0], table[phase, 1] = code & 0xFF, code >> 8
+    faults = [nm.ChainFault(40, "invert", 0, 8), nm.ChainFault(41, "invert", 4, 5),
+              nm.ChainFault(9, "x", 0, 8), nm.ChainFault(100, "x", 5, 5),
+              nm.ChainFault(70, "x", 8, 8)]
+    spec = nm.RunSpec(cfg, 3, masks=[(1, 1 << 100), (3, 0)],
+                      tester_in=lambda p, i: int(table[p, i]), faults=faults)
+    result = nm.run_model(spec, taps, cut, block=4)
+    outputs, reach, final = reference_outputs(spec, taps, cut)
+    assert np.array_equal(result.tester_so & ~result.tester_so_x, outputs & ~reach)
+    assert np.array_equal(result.tester_so_x, reach)
+    assert not result.misr_known            # chain 70 unmasked in pattern 8
+    # X only in unloads 5 (chain 100, code of phase 6) and 8
+    assert [bool(reach[p].any()) for p in range(9)] == [False] * 7 + [False, True]
+    # without the last X chain the signature is known and matches
+    spec.faults = faults[:-1]
+    result = nm.run_model(spec, taps, cut)
+    outputs, reach, final = reference_outputs(spec, taps, cut)
+    assert result.misr_known and result.final == final
+    assert np.array_equal(result.tester_so, outputs)
+    # the failing chain 40 is seen except where the code before the next
+    # phase masks it (one channel, all, all except chain 9)
+    spec.faults = []
+    good = nm.run_model(spec, taps, cut)
+    seen = [bool((good.tester_so[p] != result.tester_so[p]).any()) for p in range(9)]
+    assert seen == [True, False, True, False, True, True, True, False, True]
+
+
+def test_seed_ded_ends_run_as_descriptor(taps):
+    cfg = nm.Config(pat_count=16, shift_len=8, ckpt_interval=4)
+    words, ck, fin = image_for(cfg)
+    base = 0x100
+    for offset in (16, 17):
+        image = list(words)
+        image[offset] ^= (1 << 2) | (1 << 33)
+        image[22] ^= 1 << 4            # a corrected error after it is not reached
+        reading = otp.evaluate({base + n: w for n, w in enumerate(image)}, base,
+                               signatures_of(ck, fin))
+        assert (reading.verdict, reading.reason, reading.ded_addr) == ("fail", "DESC_DED",
+                                                                       base + offset)
+        assert reading.ckpt_count == 0 and "run ends before the token request" in reading.notes
+    # a marker error and an invalid descriptor still give DESC_DED
+    image = list(words)
+    image[17] ^= 0b11
+    image[0] = otp.encode(0)
+    reading = otp.evaluate({base + n: w for n, w in enumerate(image)}, base, signatures_of(ck, fin))
+    assert reading.reason == "DESC_DED"
+
+
+# =============================================================================
+# Cube solver
+# =============================================================================
+
+@pytest.mark.parametrize("mask_en,init,length", [(0, 0, 32), (1, 6, 20), (1, 0, 5)])
+def test_cube_solver_solutions_hold_on_model(taps, mask_en, init, length):
+    import cube_solver as cs
+    cfg = nm.Config(pat_count=1, shift_len=length, comp_mode=1, comp_mask_en=mask_en,
+                    comp_init_adv=init)
+    cmap = cs.CompressionMap(taps, cfg)
+    assert cmap.num_vars == 8 * cfg.comp_steps
+    rng = random.Random(length)
+    for _ in range(10):
+        cube = cs.random_cube(rng, cfg, cs.care_count(cfg))
+        code = rng.getrandbits(16)
+        fixed = cs.code_variables(code) if mask_en else None
+        tester = cmap.solve(cube, fixed, rng)
+        assert tester is not None and len(tester) == cfg.comp_steps
+        assert cs.care_bits_hold(cs.model_stimulus(taps, cfg, tester), cube)
+        if mask_en:
+            got = tester[0] | (tester[1] << 8)
+            assert got & 0xC07F == code & 0xC07F
+        # one flipped care bit is no longer met by the same inputs
+        channel, edge, value = cube[0]
+        assert not cs.care_bits_hold(cs.model_stimulus(taps, cfg, tester),
+                                     [(channel, edge, value ^ 1)])
+
+
+def test_cube_solver_forms_match_model(taps):
+    import cube_solver as cs
+    cfg = nm.Config(pat_count=1, shift_len=9, comp_mode=1, comp_mask_en=1, comp_init_adv=2)
+    cmap = cs.CompressionMap(taps, cfg)
+    rng = random.Random(31)
+    for _ in range(20):
+        tester = [rng.getrandbits(8) for _ in range(cfg.comp_steps)]
+        bits = sum(((tester[s] >> b) & 1) << (8 * s + b) for s in range(cfg.comp_steps)
+                   for b in range(8))
+        values = cs.model_stimulus(taps, cfg, tester)
+        for edge in range(cfg.shift_len):
+            for channel in (0, 17, 64, 127):
+                form = cmap.form(channel, edge)
+                assert nm.popcount(form & bits) & 1 == (values[edge] >> channel) & 1
+
+
+def test_cube_solver_refuses_what_cannot_be_met(taps):
+    import cube_solver as cs
+    cfg = nm.Config(pat_count=1, shift_len=16, comp_mode=1)
+    cmap = cs.CompressionMap(taps, cfg)
+    # the first edge depends on 64 variables, so 128 care bits there overdetermine it
+    rng = random.Random(5)
+    failures = 0
+    for _ in range(5):
+        cube = [(c, 0, rng.getrandbits(1)) for c in range(128)]
+        failures += cmap.solve(cube) is None
+    assert failures == 5
+    too_many = cs.random_cube(random.Random(1), cfg, 8 * cfg.comp_steps)
+    assert cmap.solve(too_many) is None
+
+
+COMP_CASES = ["comp_cube", "comp_faults", "mask_swap", "mask_ded"]
+
+
+@pytest.mark.parametrize("name", COMP_CASES)
+def test_comp_cases_with_synthetic_cut(taps, name, tmp_path):
+    case = nsn_run.load_case(name)
+    args = nsn_run.argparse.Namespace(out=str(tmp_path), taps=TAPS_PATH, synthetic_cut=32,
+                                      netlist=None, chains=None)
+    expected, result = nsn_run.run_case(case, args, taps, SynthCut(max_len=32),
+                                        log=lambda *a: None)
+    assert expected["verdict"] == case["expect"]["verdict"]
+    assert expected["reason"] == case["expect"]["reason"]
+    cfg = nsn_run.config_from_case(case, 32)
+    if cfg.comp_mode:
+        lines = (tmp_path / "tester_si.hex").read_text().split()
+        assert len(lines) == 3 * (cfg.pat_count + 1) * cfg.comp_steps
+    if case.get("cubes"):
+        care = [line.split() for line in (tmp_path / "cubes.hex").read_text().splitlines()]
+        assert len(care) == len(case["cubes"]) * round(0.4 * 8 * cfg.shift_len)
+        for phase, edge, channel, value in care:
+            bits = expected_bits = result.stimulus.channel[int(phase, 16), int(edge, 16)]
+            got = (int.from_bytes(bits.tobytes(), "little") >> int(channel, 16)) & 1
+            assert got == int(value, 16), expected_bits
