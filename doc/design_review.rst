@@ -35,9 +35,9 @@ tests run by ``make tb-run TEST=<name>``, or proofs of ``make formal``.
        partition reset is asserted only while the fence is closed and test
        mode is off, and a run that ends before the acknowledge reopens the
        fence without a partition reset.
-     - ``unit-tb_nsn_fence`` (reset of the fence port mid-traffic),
-       ``unit-tb_nsn_kon``. A top-level test with a manager BFM doing
-       bursts through a block reset is not written yet.
+     - Top-level ``fence_rst_burst``, ``fence_never_drains``,
+       ``fence_axi_rst_run``; ``unit-tb_nsn_fence``, ``unit-tb_nsn_kon``;
+       proof ``fence``.
    * - DR-02
      - The fence closes while a request VALID is already high toward the
        interconnect and not yet accepted. Dropping VALID breaks the AXI4
@@ -63,8 +63,9 @@ tests run by ``make tb-run TEST=<name>``, or proofs of ``make formal``.
      - Two watchdogs: start to grant, sized for five other runs, and grant
        to verdict, sized for one run. The 23 ms target is measured with an
        immediate grant.
-     - ``unit-tb_nsn_kon`` (each watchdog expiry and its reason). The
-       six-instance testbench is not written yet.
+     - ``make six`` (six instances started together, one stuck),
+       top-level ``fence_token_never``, ``unit-tb_nsn_kon``, proof
+       ``kon_bound``.
    * - DR-05
      - Verdict rails at (0, 0) while pending, so one upset pass rail read
        (1, 0), a valid pass, before any run ended.
@@ -89,7 +90,8 @@ tests run by ``make tb-run TEST=<name>``, or proofs of ``make formal``.
        The clk side acts only on a request edge it saw low first. TRST* and
        Test-Logic-Reset are synchronized into clk and abort TAP-owned
        sessions.
-     - ``unit-tb_nsn_tap``.
+     - Top-level ``tap_rst_clk``, ``tap_rst_trst``, ``tap_rst_tlr``,
+       ``unit-tb_nsn_tap``.
    * - DR-08
      - The same OTP image run from power-good and from the safety-manager
        start. The partition reset differed in test mode, so the signatures
@@ -113,8 +115,8 @@ tests run by ``make tb-run TEST=<name>``, or proofs of ``make formal``.
      - medium
      - Compression forces the budget to 50 percent, read back as such, and
        takes the token like any run.
-     - The forcing is in the configuration record (``unit-tb_nsn_acc``
-       reads it back). A top-level compression test is not written yet.
+     - Top-level ``tap_comp_session``, ``comp_apb``; the token is checked
+       in every compression test.
    * - DR-11
      - A TAP register read with the shortest Update-DR to Capture-DR path
        and an APB access in the same cycle. The result could arrive after
@@ -122,14 +124,14 @@ tests run by ``make tb-run TEST=<name>``, or proofs of ``make formal``.
      - medium
      - The specification requires two Run-Test/Idle cycles between them,
        and the captured status says whether the access completed.
-     - ``unit-tb_nsn_tap``.
+     - Top-level ``tap_reg_access``, ``unit-tb_nsn_tap``.
    * - DR-12
      - Per-pattern masks in compression mode as 16 advances of 8 bits plus
        8 initialization advances did not fit the capture window at N = 2.
      - low
      - A 16-bit mask code in two advances, ORed with the static mask. The
        window per divide is stated in the specification.
-     - Not built yet: the mask code is not decoded.
+     - Top-level ``comp_masks``, ``unit-tb_nsn_cmp``, ``unit-tb_nsn_seq``.
    * - DR-13
      - The first stimulus bit of a reseeded pattern was computed from the
        ring before the reseed.
@@ -170,8 +172,8 @@ found the cases below.
      - high
      - At each unload boundary the sequencer waits until the next mask
        record is complete at the head of its FIFO or all records are taken.
-     - Rule in the specification; per-pattern masks from OTP are not built
-       yet, so no test exists.
+     - Top-level ``mask_swap``, ``unit-tb_nsn_seq`` (late records),
+       ``unit-tb_nsn_cmp``.
    * - R2-3
      - Autostart with i_pwr_good rising during reset either misses ignition
        or, if the detector resets to low, retests a working partition after
