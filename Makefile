@@ -68,7 +68,7 @@ regs-check:
 	@$(BUILD)/unit/test_regs_header doc/interface.rst --emit-sv $(BUILD)/unit/nsn_regs.svh
 
 # Reference-model self-tests
-model-test:
+model-test: fixture
 	cd dv/model && $(PYTHON) -m pytest -q -p no:cacheprovider test_model.py
 
 # Tap tables regenerate to the committed files
