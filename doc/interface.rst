@@ -469,8 +469,9 @@ Chain c drives the tester outputs selected by its own odd-weight 8-bit code
 TCODE[c] from the table, after masking: ``o_tester_so[b]`` is the XOR over
 all chains c with ``TCODE[c][b]`` set. Any odd number of failing chains, and
 any one or two, change at least one output. The compaction of the sample
-taken in an advance cycle appears on o_tester_so at the second rising edge
-after that advance cycle and holds until the next sample appears.
+taken in an advance cycle appears on o_tester_so at the rising edge that
+ends the cycle after that advance cycle, two i_clk cycles after the shift
+edge, and holds until the next sample appears.
 
 8 Key-On Run
 ============

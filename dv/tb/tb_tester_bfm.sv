@@ -26,7 +26,7 @@ module tb_tester_bfm
   bit          enable = 1'b0;
   int unsigned shift_len = 1;
   int unsigned max_prints = 8;
-  int unsigned offset = 1;  // sample offset + 0.5 cycles after the edge
+  int unsigned offset = 2;  // sample offset + 0.5 cycles after the edge
 
   // ==========================================================================
   // State
@@ -151,10 +151,10 @@ module tb_tester_bfm
   // ==========================================================================
   // Sample
   // ==========================================================================
-  // The compactor takes the pin register in the advance cycle after the
-  // shift edge and o_tester_so is registered, so sample k of a phase is on
-  // the pins in the second cycle after its edge (offset 1). The two
-  // neighbouring cycles are kept for diagnosis.
+  // The specification puts the compaction of a sample on o_tester_so from
+  // the rising edge that ends the cycle after its advance cycle, so sample
+  // k of a phase is read two and a half cycles after its shift edge
+  // (offset 2). The cycles before are kept for diagnosis.
   always @(posedge i_test_mode) begin
     edge_count = 0;
   end
