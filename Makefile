@@ -16,7 +16,7 @@ include dv/mutants/mutants.mk
 include $(wildcard dv/model/*.mk)
 
 .PHONY: all lint test elab coverage formal mutants synth pnr clean \
-        lint-verilator lint-slang unit unit-% regs-check model-test taps-check
+        lint-verilator lint-slang unit unit-% regs-check model-test taps-check runtime
 
 all: lint test elab
 
@@ -66,6 +66,10 @@ regs-check:
 	@mkdir -p $(BUILD)/unit
 	@gcc -O2 -Wall -Werror -Isw -o $(BUILD)/unit/test_regs_header dv/unit/test_regs_header.c
 	@$(BUILD)/unit/test_regs_header doc/interface.rst --emit-sv $(BUILD)/unit/nsn_regs.svh
+
+# The requirement's key-on run, start to verdict, in the four-state simulator
+runtime:
+	$(MAKE) --no-print-directory tb-long TB_SIM=team
 
 # Reference-model self-tests
 model-test: fixture

@@ -176,7 +176,7 @@ tb-rand:
 	$(call tb_suite,$(TB_RAND_TESTS),tb-run,TB_RAND=1,$(TB_SIM)-rand)
 
 tb-long:
-	$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk tb-run TEST=runtime
+	$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk tb-run TEST=runtime TB_SIM=$(TB_SIM)
 
 tb-cov-all:
 	-$(call tb_suite,$(TB_TESTS),tb-cov,,verilator)
