@@ -163,7 +163,9 @@ define tb_suite
 	if [ -n "$$failed" ]; then echo "FAILED:$$failed"; exit 1; fi
 endef
 
-tb-all:
+# The image is built once before the suite, so parallel tests never race
+# to build it
+tb-all: $(if $(filter team,$(TB_SIM)),$(TB_OUT)/tb_files.f,$(TB_VL_BIN))
 	$(call tb_suite,$(TB_TESTS),tb-run,,$(TB_SIM))
 
 tb-all-team:
@@ -178,7 +180,7 @@ tb-rand:
 tb-long:
 	$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk tb-run TEST=runtime TB_SIM=$(TB_SIM)
 
-tb-cov-all:
+tb-cov-all: $(TB_COV_BIN)
 	-$(call tb_suite,$(TB_TESTS),tb-cov,,verilator)
 	verilator_coverage --write-info $(TB_OUT)/cov/merged.info $(TB_OUT)/cov/*.dat
 	verilator_coverage --annotate $(TB_OUT)/cov/annotated $(TB_OUT)/cov/*.dat > /dev/null

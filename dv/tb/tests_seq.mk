@@ -67,7 +67,7 @@ $(TB_OUT)/%/pins.hex: $(TB_OUT)/%/expected.hex
 	  print("\n".join("%02x %02x %04x %02x" % (p["tp_en"], p["tp_rnd"], p["xb_rnd"], \
 	  p["xb_sel"]) for p in pins))' $(TB_OUT)/$*/expected.json > $@
 
-tb-run: $(if $(filter seq_tp_schedule,$(TEST)),$(TB_OUT)/seq_tp_ordered/pins.hex \
+tb-run tb-cov: $(if $(filter seq_tp_schedule,$(TEST)),$(TB_OUT)/seq_tp_ordered/pins.hex \
           $(TB_OUT)/seq_tp_unordered/pins.hex)
 
 # ============================================================================
