@@ -235,10 +235,10 @@ task automatic comp_check_tester(input string tag, input int unsigned steps_per_
               64'(comp_care_count));
   end
   wrong = u_tester.compare(tag, check_outputs, compared);
-  $display("RESULT: %s: %0d strobes, %0d tester output samples compared %0d.5 cycles after the edge, %0d differ%s",
-           tag, u_tester.strobe_count, compared, u_tester.offset, wrong,
-           check_outputs ? "" : " (not checked in this test)");
+  $display("RESULT: %s: %0d strobes, %0d tester output samples compared %0d.5 cycles after the edge, %0d differ",
+           tag, u_tester.strobe_count, compared, u_tester.offset, wrong);
   if (!check_outputs) begin
+    $display("RESULT: %s: tester outputs not checked in this test", tag);
     return;
   end
   if (compared != comp_pat_count * comp_shift_len) begin
