@@ -353,16 +353,15 @@ module nsn_kon
   assign hold_end     = (hold_r == '0);
   assign hold_load    = (i_cfg.part_rst_cycles == '0) ? '0 : i_cfg.part_rst_cycles - CNT16_W'(1);
 
-  // The fetch unit clears its result levels on the fetch pulse, so they are
-  // read only from the cycle after it, never from the run before
-  assign desc_err_evt = (state_r == KON_FENCE) && !reg_run_r && !fetch_start_r && i_desc_err;
+  // The result levels of the fetch unit and the MISR clear on the run start
+  // pulse (the fetch pulse of an OTP run comes in the same cycle) and still
+  // show the last run in that cycle, so they are read only from the cycle
+  // after it.
+  assign results_live = busy_r && !run_start_r;
+
+  assign desc_err_evt = (state_r == KON_FENCE) && !reg_run_r && results_live && i_desc_err;
   assign stop_req     = busy_r && (abort_req || wdog_expiry);
   assign grant_taken  = (state_r == KON_TOKEN) && !stop_req && pwr_req_r && i_pwr_gnt;
-
-  // The result levels of the fetch unit and the MISR clear on the run start
-  // pulse and still show the last run in that cycle, so they are read only
-  // from the cycle after it.
-  assign results_live = busy_r && !run_start_r;
 
   always_comb begin
     state_nxt   = state_r;
@@ -625,7 +624,7 @@ module nsn_kon
       seq_ok_r   <= 1'b0;
       final_ok_r <= 1'b0;
     end else if (busy_r) begin
-      if ((state_r == KON_FENCE) && !fetch_start_r && i_desc_done && !i_desc_err) begin
+      if ((state_r == KON_FENCE) && results_live && i_desc_done && !i_desc_err) begin
         desc_ok_r <= 1'b1;
       end
       if ((state_r == KON_TEST) && i_seq_done && !i_seq_aborted) begin
