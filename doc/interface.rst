@@ -39,8 +39,9 @@ AXI_ID_W       4             AXI4 ID width
 AXI_ADDR_W     32            AXI4 address width
 AXI_DATA_W     64            AXI4 data width
 MAX_OUTSTAND   16            outstanding bursts per direction at the fence
-START_WDOG_RST 32'd4_000_000 start watchdog reset value, cycles
+START_WDOG_RST 32'd50_000_000 start watchdog reset value, cycles
 RUN_WDOG_RST   32'd9_500_000 run watchdog reset value, cycles
+RELEASE_CYC    32'd100_000   token release time allowed after a run, cycles
 ============== ============= =================================================
 
 The fixed sizes (128 channels, 64-bit ring and MISR, four domains, eight
@@ -275,6 +276,9 @@ next, so the pattern period is at most (L + 8) x N cycles. With N = 2,
 pre_settle 2, gap 1, post_settle 2 and double pulses in all four domains,
 the window is 18 cycles.
 
+In compression mode the ring steps of the window are placed as section 6.6
+states, and the table above gives only the order of the capture sequence.
+
 A run executes P patterns and P + 1 shift phases. The first shift phase
 loads pattern 0 and its unload is not compacted, because the chains held
 unknown state. Shift phase p (1 <= p <= P - 1) loads pattern p and unloads
@@ -374,34 +378,58 @@ indices from 1 to P - 1.
 --------------------
 
 With comp_mode set, the registered tester inputs are XORed into the
-injection stages ``INJ[0..7]`` of the table at every ring step. At the
-start of each pattern the ring is cleared, then, when comp_mask_en is set,
-two mask-code advances take place, then comp_init_adv initialization
-advances (a value of 0 is taken as 8) step the ring with injection and
-without loading channels, and then the L stimulus advances follow as in
-LBIST mode. o_tester_strobe is high in the cycle before every ring step
-that injects. The tester drives i_tester_si in that cycle, the pin register
-takes the value on the edge that ends it, and the ring step that follows
-injects it.
+injection stages ``INJ[0..7]`` of the table at every ring step, and every
+ring step of the session injects. o_tester_strobe is high in the cycle
+before every ring step. The tester drives i_tester_si in that cycle, the
+pin register takes the value on the edge that ends it, and the ring step
+that follows injects it.
 
-The initialization advances are spaced one shift period apart, because the
-tester supplies one value per shift period. The compression window, from
-the last shift edge of one pattern to the first of the next, is listed
-below for the default window settings.
+A pattern takes I initialization advances and then its L stimulus
+advances (section 6.4). I is comp_init_adv, where 0 is taken as 8 and,
+with comp_mask_en set, 1 is taken as 2. An initialization advance steps
+the ring with injection and loads no channel. The first one also clears
+the ring, so the ring holds the injected word alone after it. For every
+pattern but the first, this first initialization advance takes the advance
+slot of the last shift edge of the previous shift phase (cycle 1 of the
+window, section 5.2), which only samples in LBIST mode. The further
+initialization advances follow one shift period apart, and the load
+advance follows one shift period after the last of them, in cycle
+1 + I x N. The pulse cycle of the first shift edge is cycle (I + 1) x N.
+Every ring step of a session therefore comes exactly N cycles after the
+one before it, and the window is exactly (I + 1) x N cycles.
+
+The window at the default settings is listed below, with and without the
+mask code.
 
 ================================= ======= ======= =======
-Initialization advances            N = 2   N = 4   N = 8
+Setting                           N = 2   N = 4   N = 8
 ================================= ======= ======= =======
-8, no mask code                    20      38      74
-10, with the two mask-code steps   24      46      90
+I = 8, comp_mask_en 0 or 1        18      36      72
 ================================= ======= ======= =======
 
-The mask-code advances step the ring with injection like the
-initialization advances. Their registered tester inputs also form a 16-bit
-mask code, bits 7:0 from the first advance and bits 15:8 from the second.
-The code in the window before shift phase p masks channels in the unload of
-pattern p - 1, and the code before the first shift phase is not used. Bits
-13:7 are ignored. The code values are listed below.
+Two settings stretch the window beyond 9N. With I above 8 the window is
+(I + 1) x N cycles. The capture sequence of section 5.2 (pre_settle, the
+pulses, the gaps and post_settle) runs from cycle 2 and must end by cycle
+I x N. When it ends later, the load advance moves to the first cycle
+1 + k x N (k > I) after its end, the slots in between carry no ring step
+and no strobe, and the window is (k + 1) x N cycles. Scan enable rises in
+the cycle of the load advance. A pattern of the default window settings
+at N = 2 ends its capture sequence in cycle 16, exactly I x N.
+
+The session's first pattern starts with its first initialization advance
+in the first advance slot of the session. The last, unload-only shift
+phase is preceded by a window of the same form.
+
+The mask code of the window before shift phase p is 16 bits. Bits 7:0 are
+the tester word injected by the last stimulus advance of shift phase
+p - 1, whose effect on the ring the clear discards. Bits 15:8 are the
+tester word of the first initialization advance. The code masks channels
+in the unload of pattern p - 1, from the first sample of shift phase p.
+The code before the first shift phase is not used. Bits 13:7 are ignored,
+so only code[15:14] are fixed bits among the words that reach the load
+advance. The table generator checks that no channel's first stimulus bit
+and no ring bit 23:0 at the load advance (section 11) depends on those two
+bits alone at I = 2 to 8. The code values are listed below.
 
 =========== ====================================================
 code[15:14] Channels masked
@@ -411,6 +439,11 @@ code[15:14] Channels masked
 2           all channels except code[6:0]
 3           all channels
 =========== ====================================================
+
+A pattern has 8 x (I + L) tester variables. The encoding target of the
+requirements (98 percent of random cubes whose care bits reach 40 percent
+of the variables injected during the pattern's shift, 8L) is met at
+I = 8, with and without the mask code.
 
 7 Response
 ==========
@@ -562,6 +595,41 @@ START_WDOG cycles. The run watchdog counts from the grant to o_done and
 expires at RUN_WDOG cycles. An expiry aborts the sequencer, which finishes
 capture pulses already started. A verdict is always given within
 START_WDOG + RUN_WDOG + part_rst_cycles + 64 cycles of the start event.
+
+The six instances of a chip share one token, so an instance may wait for
+five runs of the others before its grant. The start limit must therefore
+cover five token holds, each bounded by the arbiter (section 8.6):
+
+``START_WDOG_RST >= 5 x (RUN_WDOG_RST + RELEASE_CYC)``
+
+nsn_top checks this rule at elaboration and stops with an error when a
+parameter override breaks it. With the default values it reads
+50,000,000 >= 48,000,000. The rule holds for the registers as well, and
+software that lowers RUN_WDOG or START_WDOG must keep their ratio.
+
+8.6 Token arbiter
+-----------------
+
+nsn_pwr_arb grants the shift-power token to one of its NUM_REQ (6)
+requesters at a time, round robin from the last holder. Requests are
+asynchronous and pass a two-flop synchronizer. A grant is given to a
+synchronized request high while no grant is out, and it stays until the
+synchronized request falls. The next grant is given no earlier than the
+cycle after the grant has dropped.
+
+A grant that has been out for GRANT_LIMIT cycles without its request
+falling is revoked. The revoked requester is then skipped until its
+synchronized request has been seen low, so a request stuck high, or a
+grant input stuck low at an instance that therefore never ends its
+request, holds the token for GRANT_LIMIT cycles once and never again. The
+parameters are listed below.
+
+============ ============= ===============================================
+Parameter    Default       Meaning
+============ ============= ===============================================
+NUM_REQ      6             requesters
+GRANT_LIMIT  32'd9_600_000 longest grant, RUN_WDOG_RST + RELEASE_CYC
+============ ============= ===============================================
 
 9 OTP Image
 ===========
