@@ -1,23 +1,24 @@
 # ============================================================================
-# kon_bound.sby : key-on verdict bound with small watchdog limits
+# kon_bound.sby : key-on verdict bound by induction
 # ============================================================================
 
-# Bounded: the largest bound is 16 + 16 + 4 + 64 = 100 cycles, so a depth
-# of 130 checks every run that starts in the first 29 cycles after reset.
+# The induction closes at depth 2. The base case runs to depth 40 so that a
+# missing forced end, whose grace counter wraps 37 cycles after reset, fails
+# the proof rather than leave it undecided.
 
 [options]
-mode bmc
-depth 130
+mode prove
+depth 40
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
-read_slang --top kon_bound nsn_pkg.sv nsn_fence.sv nsn_kon.sv kon_bound.sv
+read_slang --top kon_bound nsn_pkg.sv kon_bound_fence.sv nsn_kon.sv kon_bound.sv
 prep -top kon_bound
 
 [files]
 ../../rtl/nsn_pkg.sv
-../../rtl/nsn_fence.sv
 ../../rtl/nsn_kon.sv
+kon_bound_fence.sv
 kon_bound.sv

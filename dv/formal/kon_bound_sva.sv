@@ -1,65 +1,125 @@
 // ============================================================================
-// kon_bound_sva.sv : key-on verdict bound as a concurrent assertion
+// kon_bound_sva.sv : key-on verdict bound as concurrent assertions
 // ============================================================================
 
 module kon_bound_sva
   import nsn_pkg::*;
 #(
-    parameter int unsigned EXTRA_CYCLES = 64
+    parameter int unsigned EXTRA_CYCLES = 64,
+    parameter int unsigned WDOG_LIMIT   = 200,
+    parameter int unsigned HOLD_LIMIT   = 8
 ) (
-    input logic              i_clk,
-    input logic              i_rst_n,
-    input cfg_t              i_cfg,
-    input logic [WDOG_W-1:0] i_start_wdog,
-    input logic [WDOG_W-1:0] i_run_wdog,
-    input logic              o_run_start,
-    input logic              o_busy,
-    input logic              o_done
+    input logic               i_clk,
+    input logic               i_rst_n,
+    input cfg_t               i_cfg,
+    input logic [ WDOG_W-1:0] i_start_wdog,
+    input logic [ WDOG_W-1:0] i_run_wdog,
+    input logic               o_run_start,
+    input logic               o_busy,
+    input logic               o_done,
+    input logic [        2:0] state_r,
+    input logic [ WDOG_W-1:0] wdog_left_r,
+    input logic               wdog_fired_r,
+    input logic [        5:0] grace_r,
+    input logic [CNT16_W-1:0] hold_r
 );
 
+  // The simulator needs no narrow sums, so the age is as wide as the sum
+  // of both watchdog limits.
   localparam int unsigned AGE_W = WDOG_W + 2;
+  localparam int unsigned SPAN_W = AGE_W + 4;
+  localparam int unsigned GRACE = 32;
+
+  localparam logic [2:0] ST_FENCE = 3'd1;
+  localparam logic [2:0] ST_TOKEN = 3'd2;
+  localparam logic [2:0] ST_TEST = 3'd3;
+  localparam logic [2:0] ST_RELEASE = 3'd4;
+  localparam logic [2:0] ST_PRST = 3'd5;
 
   typedef logic [AGE_W-1:0] age_t;
+  typedef logic [SPAN_W-1:0] span_t;
 
   // ==========================================================================
   // Run age against the bound
   // ==========================================================================
-  logic armed_r = 1'b0;
-  logic waiting_r;
-  age_t age_r;
-  age_t age;
-  age_t limit_r;
-  age_t hold_max_r;
-  age_t hold_now;
-  age_t hold;
-  age_t bound;
-  logic waiting;
+  logic  armed_r = 1'b0;
+  logic  waiting_r;
+  age_t  age_r;
+  age_t  start_limit_r;
+  age_t  run_limit_r;
+  age_t  hold_max_r;
+  logic  waiting;
+  age_t  age_now;
+  age_t  start_limit_now;
+  age_t  run_limit_now;
+  age_t  hold_now;
+  age_t  hold_new;
+  span_t age;
+  span_t start_limit;
+  span_t run_limit;
+  span_t hold;
+  span_t bound;
 
-  assign hold_now = (i_cfg.part_rst_cycles == '0) ? age_t'(1) : age_t'(i_cfg.part_rst_cycles);
-  assign waiting = o_run_start || waiting_r;
-  assign age = o_run_start ? age_t'(1) : age_r;
-  assign hold = (o_run_start || hold_now > hold_max_r) ? hold_now : hold_max_r;
-  assign bound    = (o_run_start ? age_t'(i_start_wdog) + age_t'(i_run_wdog) : limit_r)
-                    + hold + age_t'(EXTRA_CYCLES);
+  assign waiting         = o_run_start || waiting_r;
+  assign age_now         = o_run_start ? age_t'(1) : age_r;
+  assign start_limit_now = o_run_start ? age_t'($past(i_start_wdog)) : start_limit_r;
+  assign run_limit_now   = o_run_start ? age_t'(i_run_wdog) : run_limit_r;
+  assign hold_now        = (i_cfg.part_rst_cycles == '0) ? age_t'(1) : age_t'(i_cfg.part_rst_cycles);
+  assign hold_new        = (o_run_start || hold_now > hold_max_r) ? hold_now : hold_max_r;
+
+  assign age         = span_t'(age_now);
+  assign start_limit = span_t'(start_limit_now);
+  assign run_limit   = span_t'(run_limit_now);
+  assign hold        = span_t'(hold_new);
+  assign bound       = start_limit + run_limit + hold + span_t'(EXTRA_CYCLES);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      armed_r    <= 1'b1;
-      waiting_r  <= 1'b0;
-      age_r      <= '0;
-      limit_r    <= '0;
-      hold_max_r <= '0;
+      armed_r       <= 1'b1;
+      waiting_r     <= 1'b0;
+      age_r         <= '0;
+      start_limit_r <= '0;
+      run_limit_r   <= '0;
+      hold_max_r    <= '0;
     end else begin
-      waiting_r  <= waiting && !o_done;
-      hold_max_r <= hold;
-      if (o_run_start) begin
-        limit_r <= age_t'(i_start_wdog) + age_t'(i_run_wdog);
-      end
-      if (age != '1) begin
-        age_r <= age + 1'b1;
+      waiting_r     <= waiting && !o_done;
+      start_limit_r <= start_limit_now;
+      run_limit_r   <= run_limit_now;
+      hold_max_r    <= hold_new;
+      if (age_now != '1) begin
+        age_r <= age_now + age_t'(1);
       end
     end
   end
+
+  // ==========================================================================
+  // Latest verdict from the unit's state
+  // ==========================================================================
+  span_t wdog_left;
+  span_t grace_left;
+  span_t finish;
+  span_t deadline;
+
+  assign wdog_left  = span_t'(wdog_left_r);
+  assign grace_left = span_t'(GRACE) - span_t'(grace_r);
+
+  always_comb begin
+    unique case (state_r)
+      ST_FENCE, ST_TOKEN: finish = age + wdog_left + run_limit + span_t'(GRACE + 3) + hold;
+      ST_TEST: begin
+        finish = wdog_fired_r ? age + grace_left + span_t'(2) + hold
+                              : age + wdog_left + span_t'(GRACE + 3) + hold;
+      end
+      ST_RELEASE: begin
+        finish = wdog_fired_r ? age + grace_left + span_t'(1) + hold
+                              : age + wdog_left + span_t'(GRACE + 2) + hold;
+      end
+      ST_PRST: finish = age + span_t'(hold_r) + span_t'(1);
+      default: finish = age;
+    endcase
+  end
+
+  assign deadline = start_limit + run_limit + hold + span_t'(GRACE + 4);
 
   // ==========================================================================
   // Environment
@@ -67,14 +127,48 @@ module kon_bound_sva
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff (!i_rst_n); m_limits_still :
-  assume property (armed_r && o_busy |-> $stable({i_start_wdog, i_run_wdog}));
+  default disable iff (!i_rst_n);
+
+  m_limits_range :
+  assume property (armed_r |-> i_start_wdog <= WDOG_LIMIT && i_run_wdog <= WDOG_LIMIT
+                               && i_cfg.part_rst_cycles <= HOLD_LIMIT);
+
+  m_limits_still :
+  assume property (armed_r && o_busy |=> $stable({i_start_wdog, i_run_wdog}));
 
   // ==========================================================================
   // Properties
   // ==========================================================================
   a_verdict_bound :
   assert property (armed_r && waiting && !o_done |-> age < bound);
+
+  // lemmas of the proof
+  a_busy_run :
+  assert property (armed_r |-> o_busy == (waiting && !o_done));
+
+  a_busy_states :
+  assert property (armed_r && o_busy |->
+    state_r inside {ST_FENCE, ST_TOKEN, ST_TEST, ST_RELEASE, ST_PRST});
+
+  a_fired_leaves :
+  assert property (armed_r && o_busy && (state_r inside {ST_FENCE, ST_TOKEN}) |-> !wdog_fired_r);
+
+  a_grace_stops :
+  assert property (armed_r |-> grace_r <= GRACE);
+
+  a_counters_limited :
+  assert property (armed_r |-> wdog_left_r <= WDOG_LIMIT && hold_r <= HOLD_LIMIT);
+
+  a_copies_limited :
+  assert property (armed_r |-> start_limit_r <= WDOG_LIMIT && run_limit_r <= WDOG_LIMIT
+                               && hold_max_r <= HOLD_LIMIT);
+
+  a_run_limitit_held :
+  assert property (armed_r && waiting_r && !o_done |->
+    $past(o_busy) && $past(i_rst_n) && ($past(i_run_wdog) == run_limit_r));
+
+  a_finish_in_time :
+  assert property (armed_r && waiting && !o_done |-> finish <= deadline);
 
 endmodule
 
@@ -86,5 +180,10 @@ bind nsn_kon kon_bound_sva u_kon_bound_sva (
     .i_run_wdog  (i_run_wdog),
     .o_run_start (o_run_start),
     .o_busy      (o_busy),
-    .o_done      (o_done)
+    .o_done      (o_done),
+    .state_r     (state_r),
+    .wdog_left_r (wdog_left_r),
+    .wdog_fired_r(wdog_fired_r),
+    .grace_r     (grace_r),
+    .hold_r      (hold_r)
 );
