@@ -6,23 +6,30 @@
 # Usage: run_proof.sh NAME OUT EXPECT
 # EXPECT is pass, or fail for a proof on the known-issues list. The result
 # line goes to OUT/results/NAME.txt and the exit status is 0 when the
-# result is the expected one.
+# result is the expected one. FORMAL_TIMEOUT sets the wall-clock limit in
+# seconds.
 
 set -u
 name=$1
 out=$2
 expect=$3
 here=$(cd "$(dirname "$0")" && pwd)
+limit=${FORMAL_TIMEOUT:-3600}
 
 mkdir -p "$out/results"
+rm -rf "${out:?}/$name"
 start=$(date +%s)
-(cd "$here" && TMPDIR=/tmp sby -f -d "$out/$name" "$name.sby") > "$out/$name.log" 2>&1
+(cd "$here" && TMPDIR=/tmp timeout -k 30 "$limit" sby -f -d "$out/$name" "$name.sby") \
+  > "$out/$name.log" 2>&1
 rc=$?
 seconds=$(($(date +%s) - start))
 
-# sby exits 0 on PASS and 2 on FAIL; the status file must agree
+# sby exits 0 on PASS and 2 on FAIL; the status file must agree. A proof
+# stopped at the limit leaves no status and counts as undecided.
 status=$(head -n 1 "$out/$name/status" 2> /dev/null | cut -d ' ' -f 1)
-if [ "$rc" -eq 0 ] && [ "$status" = "PASS" ]; then
+if [ "$rc" -eq 124 ] || [ "$rc" -eq 137 ]; then
+  result="TIMEOUT(${limit}s)"
+elif [ "$rc" -eq 0 ] && [ "$status" = "PASS" ]; then
   result=PASS
 elif [ "$rc" -eq 2 ] && [ "$status" = "FAIL" ]; then
   result=FAIL
