@@ -39,11 +39,11 @@ module kon_bound
     input logic              fence_ack
 );
 
-  // The age saturates at 255, above the largest bound of 2 x WDOG_LIMIT +
-  // HOLD_LIMIT + EXTRA_CYCLES. The sums take two more bits, so none can wrap
-  // from a state an induction step starts from, once the lemmas below bound
-  // the counters. Narrow sums keep the induction fast.
-  localparam int unsigned AGE_W = 8;
+  // The age saturates above the largest bound, 2 x WDOG_LIMIT + HOLD_LIMIT +
+  // EXTRA_CYCLES. The sums take two more bits, so none can wrap from a state
+  // an induction step starts from, once the lemmas below bound the
+  // counters. Narrow sums keep the induction fast.
+  localparam int unsigned AGE_W = $clog2(2 * WDOG_LIMIT + HOLD_LIMIT + EXTRA_CYCLES + 2);
   localparam int unsigned SPAN_W = AGE_W + 2;
 
   // cycles the unit waits after an expiry before it forces the end
