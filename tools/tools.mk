@@ -16,3 +16,20 @@ ELAB_CHECK    ?= gatesyn lint --top nsn_top --rules chip --no-latches \
                  --blackbox nsn_clkgate --ours $(ROOT)/syn/nsn_icg_ports.v \
                  --empty-blackboxes
 
+# Every warning of the design check fails elab. The checker only warns on a
+# select that can pass the end of a vector (SV-276), which simulates as x.
+ELAB_REFUSED  ?= ^Warning:
+
+# ============================================================================
+# Tools that CI needs on the path
+# ============================================================================
+CI_TOOLS      ?= verilator verilator_coverage slang yosys sby poppy gatesyn
+
+.PHONY: tools-check
+tools-check:
+	@missing=""; for tool in $(CI_TOOLS); do \
+	  command -v $$tool > /dev/null 2>&1 || missing="$$missing $$tool"; \
+	done; \
+	if [ -n "$$missing" ]; then echo "FAIL missing tool:$$missing"; exit 1; fi; \
+	echo "tools found: $(CI_TOOLS)"
+
