@@ -87,6 +87,8 @@ elab:
 	$(ELAB_CHECK) -f rtl/nsn.f > $(BUILD)/elab/elab.log 2>&1 || \
 	  (cat $(BUILD)/elab/elab.log; exit 1)
 	@cat $(BUILD)/elab/elab.log
+	@if grep -E "$(ELAB_REFUSED)" $(BUILD)/elab/elab.log; then \
+	  echo "FAIL elab: warnings above"; exit 1; fi
 
 # Line and branch coverage of the top-level tests in Verilator
 COVERAGE_MIN ?= 90
