@@ -1,0 +1,59 @@
+# ============================================================================
+# layout_corners.tcl : sign-off figures of the routed layout per corner
+# ============================================================================
+
+set report_file $::env(REPORTS_DIR)/6_signoff.rpt
+set report [open $report_file w]
+
+# ============================================================================
+# Slack per corner
+# ============================================================================
+foreach corner $::env(CORNERS) {
+  set scene [sta::find_scene $corner]
+  if {$scene eq "NULL" || $scene eq ""} {
+    error "layout_corners.tcl: no corner $corner"
+  }
+  puts $report "corner $corner"
+  foreach {check min_max} {setup max hold min} {
+    set worst [sta::worst_slack_scene $scene $min_max]
+    set total [sta::total_negative_slack_scene_cmd $scene $min_max]
+    puts $report [format "%-5s worst slack %s" $check [sta::format_time $worst 1]]
+    puts $report [format "%-5s total negative slack %s" $check \
+      [sta::format_time $total 1]]
+  }
+}
+
+# ============================================================================
+# Routing
+# ============================================================================
+# A signal net with two or more pins and no wire is left unrouted
+set signal_nets 0
+set unrouted {}
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] eq "NULL"} {
+    lappend unrouted [$net getName]
+  }
+}
+puts $report "signal nets [format %d $signal_nets]"
+puts $report "unrouted nets [llength $unrouted]"
+foreach name [lrange $unrouted 0 19] {
+  puts $report "unrouted $name"
+}
+close $report
+
+# Worst paths of each corner for the reader
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    report_checks -path_delay $delay -scenes $corner -group_path_count 1 \
+      -fields {slew cap fanout} -digits 1 \
+      > $::env(REPORTS_DIR)/6_signoff_${corner}_${delay}.rpt
+  }
+}
