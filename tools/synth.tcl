@@ -1,10 +1,17 @@
 # ============================================================================
-# synth.tcl : gatesyn script for nsn_top at the slow corner
+# synth.tcl : gatesyn script for a shipped build at the slow corner
 # ============================================================================
 #
-# Usage: gatesyn tools/synth.tcl ROOT OUT_DIR THREADS FILE_LIST
+# Usage: gatesyn tools/synth.tcl ROOT OUT_DIR THREADS FILE_LIST [TOP]
 
-lassign $argv root out threads file_list
+lassign $argv root out threads file_list top
+if {$top eq ""} {
+  set top nsn_top
+}
+set reset_inputs [dict get {
+  nsn_top     {i_rst_n i_axi_rst_n i_trst_n}
+  nsn_pwr_arb {i_rst_n}
+} $top]
 
 if {![info exists env(FLOW_HOME)] || $env(FLOW_HOME) eq ""} {
   error "synth.tcl: FLOW_HOME is not set, it must point at the ORFS flow"
@@ -46,8 +53,8 @@ foreach line [split [read $list] "\n"] {
 }
 close $list
 
-read_rtl -top nsn_top -ignore_assertions {*}$files
-set_reset_inputs {i_rst_n i_axi_rst_n i_trst_n}
+read_rtl -top $top -ignore_assertions {*}$files
+set_reset_inputs $reset_inputs
 
 # ============================================================================
 # Settings
@@ -60,25 +67,31 @@ set_keep_hierarchy -all -across
 
 set_thread_count $threads
 
-read_sdc $root/syn/nsn_top.sdc
+read_sdc $root/syn/$top.sdc
 
-# Every capture clock leaves through its hand-placed clock gate
-set gates [get_cells -hierarchical *u_icg]
-set domains [llength [get_ports o_cut_clk*]]
-if {[llength $gates] != $domains} {
-  error "synth.tcl: [llength $gates] clock gates found for $domains domains"
+# Every capture clock of nsn_top leaves through its hand-placed clock gate
+set domains 0
+if {$top eq "nsn_top"} {
+  set gates [get_cells -hierarchical *u_icg]
+  set domains [llength [get_ports o_cut_clk*]]
+  if {[llength $gates] != $domains} {
+    error "synth.tcl: [llength $gates] clock gates found for $domains domains"
+  }
+  set_dont_touch $gates
 }
-set_dont_touch $gates
 
 # ============================================================================
 # Build
 # ============================================================================
-synthesize -removed $out/removed.tsv
+# The inner stages guide the equivalence check and leave the netlist as it is
+synthesize -removed $out/removed.tsv -stages $out/stages
 
 set mapped 0
-foreach cell [get_cells -hierarchical *u_icg] {
-  if {[get_property $cell ref_name] eq "ICGx1_ASAP7_75t_R"} {
-    incr mapped
+if {$domains > 0} {
+  foreach cell [get_cells -hierarchical *u_icg] {
+    if {[get_property $cell ref_name] eq "ICGx1_ASAP7_75t_R"} {
+      incr mapped
+    }
   }
 }
 if {$mapped != $domains} {
@@ -136,4 +149,4 @@ puts $report [format "%-20s %8d %8d %12.3f" total $total_cells $total_flops \
   $total_area]
 close $report
 
-write_netlist -flat -paths $out/nsn_top_syn.v
+write_netlist -flat -paths $out/${top}_syn.v
