@@ -14,10 +14,23 @@ PNR_CHECK      ?= $(PYTHON) $(ROOT)/syn/check_layout.py
 
 pnr_results     = $(PNR_OUT)/$(1)/flow/results/asap7/$(1)/base
 
-.PHONY: pnr $(addprefix pnr-,$(PNR_BLOCKS)) $(addprefix pnr-check-,$(PNR_BLOCKS))
+.PHONY: pnr eqcheck $(addprefix pnr-,$(PNR_BLOCKS)) \
+        $(addprefix pnr-check-,$(PNR_BLOCKS)) $(addprefix eqcheck-,$(PNR_BLOCKS))
 
-pnr: $(addprefix pnr-,$(PNR_BLOCKS))
-	@for b in $(PNR_BLOCKS); do echo "== $$b"; cat $(PNR_OUT)/$$b/summary.txt; done
+# Every block is laid out and checked, and the target fails at the end if
+# any step failed
+pnr:
+	@failed=""; rm -f $(PNR_OUT)/summary.txt; \
+	for b in $(PNR_BLOCKS); do \
+	  $(MAKE) --no-print-directory pnr-$$b || failed="$$failed pnr-$$b"; \
+	  $(MAKE) --no-print-directory eqcheck-$$b || failed="$$failed eqcheck-$$b"; \
+	  { cat $(PNR_OUT)/$$b/summary.txt $(PNR_OUT)/$$b/eqcheck/result.txt; \
+	    echo; } >> $(PNR_OUT)/summary.txt 2>/dev/null; \
+	done; \
+	echo "== $(PNR_OUT)/summary.txt"; cat $(PNR_OUT)/summary.txt; \
+	if [ -n "$$failed" ]; then echo "FAILED:$$failed"; exit 1; fi
+
+eqcheck: $(addprefix eqcheck-,$(PNR_BLOCKS))
 
 # ============================================================================
 # One block: synthesis, the stock flow on laypnr, the report check
@@ -57,3 +70,51 @@ $(addprefix pnr-check-,$(PNR_BLOCKS)): pnr-check-%:
 	$(PNR_CHECK) $(PNR_OUT)/$*/flow $* $(PNR_OUT)/$*/wall_seconds \
 	  > $(PNR_OUT)/$*/summary.txt || { cat $(PNR_OUT)/$*/summary.txt; exit 1; }
 	@cat $(PNR_OUT)/$*/summary.txt
+
+# ============================================================================
+# Equivalence of the routed netlist with the RTL
+# ============================================================================
+PNR_EQ_TOOL    ?= eqcheck
+PNR_EQ_BUDGET  ?= 1800
+PNR_EQ_CLOCKS_nsn_top     := i_clk i_tck
+PNR_EQ_CLOCKS_nsn_pwr_arb := i_clk
+PNR_LIB_DIR     = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+PNR_EQ_LIBS     = $(addprefix $(PNR_LIB_DIR)/,asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+                  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib)
+
+pnr_quote       = $(subst $(eval) ,$(comma) ,$(foreach w,$(1),'$(w)'))
+comma          := ,
+
+# eqcheck refuses inputs in its working folder, so they lie in in/ below it.
+# With two clocks the pulse guard is off (control_rule), and crossings
+# between i_clk and TCK are left to the synchronizer review.
+$(addprefix eqcheck-,$(PNR_BLOCKS)): eqcheck-%:
+	@test -f $(call pnr_results,$*)/6_final.v || \
+	  { echo "FAIL eqcheck-$*: no routed netlist, run make pnr-$*"; exit 1; }
+	@rm -rf $(PNR_OUT)/$*/eqcheck
+	@mkdir -p $(PNR_OUT)/$*/eqcheck/in
+	@echo "equivalence of the routed $* with its RTL"
+	@start=$$(date +%s); cd $(PNR_OUT)/$*/eqcheck; \
+	$(PNR_SYNTH) ref --top $* $(addprefix --lib ,$(PNR_EQ_LIBS)) --ignore-assertions \
+	  -o in/ref.v --findings in/ref.found \
+	  $(addprefix $(ROOT)/,$(shell sed -e 's/\#.*//' $(PNR_FLIST_$*))) > ref.log 2>&1 || \
+	  { tail -20 ref.log; echo "FAIL eqcheck-$*: no reference"; exit 1; }; \
+	if grep -q "^stop" in/ref.found; then \
+	  grep "^stop" in/ref.found; echo "FAIL eqcheck-$*: reference refused"; exit 1; fi; \
+	cp $(call pnr_results,$*)/6_final.v in/net.v; \
+	cp -r $(PNR_OUT)/$*/synth/stages in/stages; \
+	sed -e "s|@TOP@|$*|" -e "s|@LIBS@|$(call pnr_quote,$(PNR_EQ_LIBS))|" \
+	  -e "s|@CLOCKS@|$(call pnr_quote,$(PNR_EQ_CLOCKS_$*))|" \
+	  -e "s|@BUDGET@|$(PNR_EQ_BUDGET)|" -e "s|@THREADS@|$(PNR_CORES)|" \
+	  -e "/^#/d" $(ROOT)/tools/eqcheck_job.yaml > job.yaml; \
+	if [ $(words $(PNR_EQ_CLOCKS_$*)) -gt 1 ]; then echo "control_rule: off" >> job.yaml; fi; \
+	$(PNR_EQ_TOOL) --config job.yaml > eqcheck.log 2>&1; rc=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	verdict=$$(grep -o "Verdict: .*" eqcheck.log | tail -1); \
+	echo "equivalence            exit $$rc in $$seconds s, $${verdict:-no verdict}" > result.txt; \
+	cat result.txt; \
+	if [ $$rc -ne 0 ]; then tail -20 eqcheck.log; echo "FAIL eqcheck-$*"; exit 1; fi; \
+	echo "PASS eqcheck-$*"
