@@ -6,6 +6,7 @@ include $(ROOT)/tools/sim.mk
 include $(ROOT)/tools/fixture.mk
 include $(ROOT)/tools/synth.mk
 include $(ROOT)/tools/pnr.mk
+include $(ROOT)/tools/netlist_sim.mk
 -include $(ROOT)/tools/formal.mk
 
 # Unit testbenches in the four-state simulator

@@ -1,0 +1,53 @@
+# ============================================================================
+# netlist_sim.mk : synthesized nsn_top in the four-state simulator
+# ============================================================================
+
+NETSIM_OUT     ?= $(BUILD)/netsim
+NETSIM_TEST    ?= keyon_n2
+NETSIM_NETLIST ?= $(SYNTH_OUT)/nsn_top_syn.v
+NETSIM_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+NETSIM_CONTROLS := 27
+
+# The kit's cell models take their delayed inputs from the timing checks,
+# which -nospecify ties straight to the pins. Every flop starts at x.
+NETSIM_RUN      = poppy sim --timescale 1ps/1ps -nospecify --build-threads $(TB_JOBS) --seed $(TB_SEED)
+
+.PHONY: netlist-sim netlist-keyon netlist-reset
+
+netlist-sim: netlist-keyon netlist-reset
+
+$(NETSIM_NETLIST): $(TB_RTL_SRCS) $(ROOT)/syn/nsn_top.sdc $(ROOT)/tools/synth.tcl
+	$(MAKE) --no-print-directory synth SYNTH_THREADS=$(PNR_CORES)
+
+$(NETSIM_OUT)/cells.f: $(ROOT)/tools/netlist_sim.mk
+	@test -n "$$FLOW_HOME" || { echo "netlist-sim: FLOW_HOME is not set"; exit 1; }
+	@test -n "$(NETSIM_CELLS)" || { echo "netlist-sim: no ASAP7 cell models"; exit 1; }
+	@mkdir -p $(NETSIM_OUT)
+	@for f in $(NETSIM_CELLS); do echo $$f; done > $@
+
+# Top-level test against the reference model, with the netlist as the DUT
+netlist-keyon: $(NETSIM_NETLIST) $(NETSIM_OUT)/cells.f $(call tb_case_files,$(NETSIM_TEST))
+	@{ echo "+incdir+$(TB_DIR)"; echo $(NETSIM_NETLIST); cat $(NETSIM_OUT)/cells.f; \
+	  for f in $(TB_CUT_SRCS) $(TB_SRCS); do echo $$f; done; } > $(NETSIM_OUT)/keyon_files.f
+	@start=$$(date +%s); \
+	$(TB_DIR)/run_test.sh $(NETSIM_TEST) $(NETSIM_OUT)/$(NETSIM_TEST)/sim.log -- \
+	  $(NETSIM_RUN) --top tb_top --cache $(NETSIM_OUT)/cache_tb -f $(NETSIM_OUT)/keyon_files.f \
+	  +TEST=$(NETSIM_TEST) $(call tb_case_args,$(NETSIM_TEST)) $(TB_ARGS_$(NETSIM_TEST)); \
+	rc=$$?; echo "netlist $(NETSIM_TEST) exit $$rc in $$(( $$(date +%s) - start )) s wall"; exit $$rc
+
+# Reset from x: every control output known from the end of reset on
+netlist-reset: $(NETSIM_NETLIST) $(NETSIM_OUT)/cells.f
+	@{ echo $(NETSIM_NETLIST); cat $(NETSIM_OUT)/cells.f; echo $(TB_DIR)/tb_reset_known.sv; } \
+	  > $(NETSIM_OUT)/reset_files.f
+	@mkdir -p $(NETSIM_OUT)/reset_known
+	@start=$$(date +%s); \
+	$(NETSIM_RUN) --top tb_reset_known --cache $(NETSIM_OUT)/cache_reset \
+	  -f $(NETSIM_OUT)/reset_files.f > $(NETSIM_OUT)/reset_known/sim.log 2>&1; rc=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	grep -E "^(RESULT|NOTE|ERROR)" $(NETSIM_OUT)/reset_known/sim.log; \
+	checked=$$(grep -c "^CHECKED: " $(NETSIM_OUT)/reset_known/sim.log); \
+	if [ $$rc -ne 0 ] || ! grep -qx "PASS reset_known" $(NETSIM_OUT)/reset_known/sim.log || \
+	   [ "$$checked" != "$(NETSIM_CONTROLS)" ]; then \
+	  tail -20 $(NETSIM_OUT)/reset_known/sim.log; \
+	  echo "FAIL netlist-reset: exit $$rc, $$checked of $(NETSIM_CONTROLS) outputs checked"; exit 1; fi; \
+	echo "PASS netlist-reset: $$checked control outputs known, $$seconds s wall"
