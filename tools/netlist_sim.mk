@@ -16,7 +16,9 @@ NETSIM_RUN      = poppy sim --timescale 1ps/1ps -nospecify --build-threads $(TB_
 
 netlist-sim: netlist-keyon netlist-reset
 
-$(NETSIM_NETLIST): $(TB_RTL_SRCS) $(ROOT)/syn/nsn_top.sdc $(ROOT)/tools/synth.tcl
+NETSIM_RTL      := $(addprefix $(ROOT)/,$(shell sed -e 's/\#.*//' $(ROOT)/rtl/nsn.f))
+
+$(NETSIM_NETLIST): $(NETSIM_RTL) $(ROOT)/syn/nsn_top.sdc $(ROOT)/tools/synth.tcl
 	$(MAKE) --no-print-directory synth SYNTH_THREADS=$(PNR_CORES)
 
 $(NETSIM_OUT)/cells.f: $(ROOT)/tools/netlist_sim.mk
@@ -25,8 +27,11 @@ $(NETSIM_OUT)/cells.f: $(ROOT)/tools/netlist_sim.mk
 	@mkdir -p $(NETSIM_OUT)
 	@for f in $(NETSIM_CELLS); do echo $$f; done > $@
 
-# Top-level test against the reference model, with the netlist as the DUT
-netlist-keyon: $(NETSIM_NETLIST) $(NETSIM_OUT)/cells.f $(call tb_case_files,$(NETSIM_TEST))
+# Top-level test against the reference model, with the netlist as the DUT.
+# The testbench's make file is read after this one, so its cases and the
+# scan fixture are built from the recipe.
+netlist-keyon: $(NETSIM_NETLIST) $(NETSIM_OUT)/cells.f
+	@$(MAKE) --no-print-directory $(FIXTURE_OUT)/cut_scan.v $(call tb_case_files,$(NETSIM_TEST))
 	@{ echo "+incdir+$(TB_DIR)"; echo $(NETSIM_NETLIST); cat $(NETSIM_OUT)/cells.f; \
 	  for f in $(TB_CUT_SRCS) $(TB_SRCS); do echo $$f; done; } > $(NETSIM_OUT)/keyon_files.f
 	@start=$$(date +%s); \
