@@ -14,8 +14,8 @@ PNR_CHECK      ?= $(PYTHON) $(ROOT)/syn/check_layout.py
 
 pnr_results     = $(PNR_OUT)/$(1)/flow/results/asap7/$(1)/base
 
-.PHONY: pnr eqcheck $(addprefix pnr-,$(PNR_BLOCKS)) \
-        $(addprefix pnr-check-,$(PNR_BLOCKS)) $(addprefix eqcheck-,$(PNR_BLOCKS))
+.PHONY: pnr equivalence $(addprefix pnr-,$(PNR_BLOCKS)) \
+        $(addprefix pnr-check-,$(PNR_BLOCKS)) $(addprefix equivalence-,$(PNR_BLOCKS))
 
 # Every block is laid out and checked, and the target fails at the end if
 # any step failed
@@ -23,14 +23,14 @@ pnr:
 	@failed=""; rm -f $(PNR_OUT)/summary.txt; \
 	for b in $(PNR_BLOCKS); do \
 	  $(MAKE) --no-print-directory pnr-$$b || failed="$$failed pnr-$$b"; \
-	  $(MAKE) --no-print-directory eqcheck-$$b || failed="$$failed eqcheck-$$b"; \
-	  { cat $(PNR_OUT)/$$b/summary.txt $(PNR_OUT)/$$b/eqcheck/result.txt; \
+	  $(MAKE) --no-print-directory equivalence-$$b || failed="$$failed equivalence-$$b"; \
+	  { cat $(PNR_OUT)/$$b/summary.txt $(PNR_OUT)/$$b/equivalence/result.txt; \
 	    echo; } >> $(PNR_OUT)/summary.txt 2>/dev/null; \
 	done; \
 	echo "== $(PNR_OUT)/summary.txt"; cat $(PNR_OUT)/summary.txt; \
 	if [ -n "$$failed" ]; then echo "FAILED:$$failed"; exit 1; fi
 
-eqcheck: $(addprefix eqcheck-,$(PNR_BLOCKS))
+equivalence: $(addprefix equivalence-,$(PNR_BLOCKS))
 
 # ============================================================================
 # One block: synthesis, the stock flow on laypnr, the report check
@@ -91,19 +91,19 @@ comma          := ,
 # eqcheck refuses inputs in its working folder, so they lie in in/ below it.
 # With two clocks the pulse guard is off (control_rule), and crossings
 # between i_clk and TCK are left to the synchronizer review.
-$(addprefix eqcheck-,$(PNR_BLOCKS)): eqcheck-%:
+$(addprefix equivalence-,$(PNR_BLOCKS)): equivalence-%:
 	@test -f $(call pnr_results,$*)/6_final.v || \
-	  { echo "FAIL eqcheck-$*: no routed netlist, run make pnr-$*"; exit 1; }
-	@rm -rf $(PNR_OUT)/$*/eqcheck
-	@mkdir -p $(PNR_OUT)/$*/eqcheck/in
+	  { echo "FAIL equivalence-$*: no routed netlist, run make pnr-$*"; exit 1; }
+	@rm -rf $(PNR_OUT)/$*/equivalence
+	@mkdir -p $(PNR_OUT)/$*/equivalence/in
 	@echo "equivalence of the routed $* with its RTL"
-	@start=$$(date +%s); cd $(PNR_OUT)/$*/eqcheck; \
+	@start=$$(date +%s); cd $(PNR_OUT)/$*/equivalence; \
 	$(PNR_SYNTH) ref --top $* $(addprefix --lib ,$(PNR_EQ_LIBS)) --ignore-assertions \
 	  -o in/ref.v --findings in/ref.found \
 	  $(addprefix $(ROOT)/,$(shell sed -e 's/\#.*//' $(PNR_FLIST_$*))) > ref.log 2>&1 || \
-	  { tail -20 ref.log; echo "FAIL eqcheck-$*: no reference"; exit 1; }; \
+	  { tail -20 ref.log; echo "FAIL equivalence-$*: no reference"; exit 1; }; \
 	if grep -q "^stop" in/ref.found; then \
-	  grep "^stop" in/ref.found; echo "FAIL eqcheck-$*: reference refused"; exit 1; fi; \
+	  grep "^stop" in/ref.found; echo "FAIL equivalence-$*: reference refused"; exit 1; fi; \
 	cp $(call pnr_results,$*)/6_final.v in/net.v; \
 	cp -r $(PNR_OUT)/$*/synth/stages in/stages; \
 	sed -e "s|@TOP@|$*|" -e "s|@LIBS@|$(call pnr_quote,$(PNR_EQ_LIBS))|" \
@@ -116,5 +116,5 @@ $(addprefix eqcheck-,$(PNR_BLOCKS)): eqcheck-%:
 	verdict=$$(grep -o "Verdict: .*" eqcheck.log | tail -1); \
 	echo "equivalence            exit $$rc in $$seconds s, $${verdict:-no verdict}" > result.txt; \
 	cat result.txt; \
-	if [ $$rc -ne 0 ]; then tail -20 eqcheck.log; echo "FAIL eqcheck-$*"; exit 1; fi; \
-	echo "PASS eqcheck-$*"
+	if [ $$rc -ne 0 ]; then tail -20 eqcheck.log; echo "FAIL equivalence-$*"; exit 1; fi; \
+	echo "PASS equivalence-$*"
