@@ -12,9 +12,10 @@ include $(ROOT)/tools/netlist_sim.mk
 # Unit testbenches in the four-state simulator
 UNIT_SIM      ?= poppy sim --timescale 1ns/1ps
 
-# Design check: latches, loops, undriven and multiply driven nets refused,
-# the clock-gate wrapper the only black box
-ELAB_CHECK    ?= gatesyn lint --top nsn_top --rules chip --no-latches \
+# Design check of one build (--top and its file list are added): latches,
+# loops, undriven and multiply driven nets refused, the clock-gate wrapper
+# the only black box
+ELAB_CHECK    ?= gatesyn lint --rules chip --no-latches \
                  --blackbox nsn_clkgate --ours $(ROOT)/syn/nsn_icg_ports.v \
                  --empty-blackboxes
 
