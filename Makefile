@@ -84,11 +84,14 @@ taps-check:
 # ============================================================================
 elab:
 	@mkdir -p $(BUILD)/elab
-	$(ELAB_CHECK) -f rtl/nsn.f > $(BUILD)/elab/elab.log 2>&1 || \
-	  (cat $(BUILD)/elab/elab.log; exit 1)
-	@cat $(BUILD)/elab/elab.log
-	@if grep -E "$(ELAB_REFUSED)" $(BUILD)/elab/elab.log; then \
-	  echo "FAIL elab: warnings above"; exit 1; fi
+	@set -e; for b in $(SHIPPED_BUILDS); do \
+	  top=$${b%%:*}; list=$${b#*:}; log=$(BUILD)/elab/$$top.log; \
+	  echo "design check $$top"; \
+	  $(ELAB_CHECK) --top $$top -f $$list > $$log 2>&1 || { cat $$log; exit 1; }; \
+	  cat $$log; \
+	  if grep -E "$(ELAB_REFUSED)" $$log > /dev/null; then \
+	    echo "FAIL elab: warnings in $$top"; exit 1; fi; \
+	done
 
 # Line and branch coverage of the top-level tests in Verilator
 COVERAGE_MIN ?= 90
