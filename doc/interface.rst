@@ -31,18 +31,22 @@ value that a test needs is given here once.
 
 The top-level parameters are listed below.
 
-============== ============= =================================================
-Parameter      Default       Meaning
-============== ============= =================================================
-IDCODE         32'h1A5B_1001 JTAG IDCODE and the ID register value
-AXI_ID_W       4             AXI4 ID width
-AXI_ADDR_W     32            AXI4 address width
-AXI_DATA_W     64            AXI4 data width
-MAX_OUTSTAND   16            outstanding bursts per direction at the fence
+============== ============== ================================================
+Parameter      Default        Meaning
+============== ============== ================================================
+IDCODE         32'h1A5B_1001  JTAG IDCODE and the ID register value
+AXI_ID_W       4              AXI4 ID width
+AXI_ADDR_W     32             AXI4 address width
+AXI_DATA_W     64             AXI4 data width
+MAX_OUTSTAND   16             outstanding bursts per direction at the fence
 START_WDOG_RST 32'd50_000_000 start watchdog reset value, cycles
-RUN_WDOG_RST   32'd9_500_000 run watchdog reset value, cycles
-RELEASE_CYC    32'd100_000   token release time allowed after a run, cycles
-============== ============= =================================================
+RUN_WDOG_RST   32'd9_500_000  run watchdog reset value, cycles
+RELEASE_CYC    32'd100_000    token release time allowed after a run, cycles
+============== ============== ================================================
+
+The watchdog parameters must meet the rules of section 8.5, which nsn_top
+checks at elaboration. RELEASE_CYC sets no register and is used only by
+that check and by the arbiter's GRANT_LIMIT (section 8.6).
 
 The fixed sizes (128 channels, 64-bit ring and MISR, four domains, eight
 tester pins) are package constants of ``nsn_pkg``.
@@ -598,14 +602,29 @@ START_WDOG + RUN_WDOG + part_rst_cycles + 64 cycles of the start event.
 
 The six instances of a chip share one token, so an instance may wait for
 five runs of the others before its grant. The start limit must therefore
-cover five token holds, each bounded by the arbiter (section 8.6):
+cover five token holds, each bounded by the arbiter (section 8.6). The
+parameters must meet both rules below.
 
 ``START_WDOG_RST >= 5 x (RUN_WDOG_RST + RELEASE_CYC)``
 
-nsn_top checks this rule at elaboration and stops with an error when a
-parameter override breaks it. With the default values it reads
-50,000,000 >= 48,000,000. The rule holds for the registers as well, and
-software that lowers RUN_WDOG or START_WDOG must keep their ratio.
+``RELEASE_CYC >= 64``
+
+The sums are taken without overflow. With the default values the first
+rule reads 50,000,000 >= 48,000,000. The second rule keeps a run that
+ends by its run watchdog inside GRANT_LIMIT, because such a run holds the
+arbiter's grant for at most RUN_WDOG + 40 cycles. nsn_top checks both
+rules at elaboration and stops with an error that names them when a
+parameter override breaks one, in simulation, lint and synthesis alike.
+
+The fence and descriptor fetch of the waiting instance are not a term of
+the rule. They overlap the holds of the others, and a hold by a working
+instance ends well before GRANT_LIMIT, since a run of the requirement takes
+about 8.8 million cycles.
+
+The rules hold for the registers as well. Software that lowers RUN_WDOG or
+START_WDOG must keep their ratio, and RUN_WDOG must not be set above
+RUN_WDOG_RST: the arbiter revokes a grant at GRANT_LIMIT, and the key-on
+manager does not stop its run when the grant falls.
 
 8.6 Token arbiter
 -----------------
@@ -615,14 +634,30 @@ requesters at a time, round robin from the last holder. Requests are
 asynchronous and pass a two-flop synchronizer. A grant is given to a
 synchronized request high while no grant is out, and it stays until the
 synchronized request falls. The next grant is given no earlier than the
-cycle after the grant has dropped.
+cycle after the grant has dropped, so o_gnt is all low for at least one
+cycle between two grants. After reset no grant is out, requester 0 is
+first in the search and no requester is skipped.
 
-A grant that has been out for GRANT_LIMIT cycles without its request
-falling is revoked. The revoked requester is then skipped until its
-synchronized request has been seen low, so a request stuck high, or a
-grant input stuck low at an instance that therefore never ends its
-request, holds the token for GRANT_LIMIT cycles once and never again. The
-parameters are listed below.
+A grant is high for at most GRANT_LIMIT cycles. When the synchronized
+request is still high in the last of these cycles, the grant is revoked and
+falls at the end of that cycle. The revoked requester is then skipped until
+its synchronized request has been seen low in one cycle, and it is eligible
+again from the next cycle. A request stuck high, or a grant input stuck low
+at an instance that therefore never ends its request, thus holds the token
+for GRANT_LIMIT cycles once and never again. A revoked requester counts as
+the last holder, so the search starts after it.
+
+Two guarantees follow. A requester is granted at most once per high
+period of its synchronized request. A synchronized request that is high
+and has had no grant in its high period is granted within
+(NUM_REQ - 1) x (GRANT_LIMIT + 1) + 1 cycles, whatever the other
+requesters do. At the defaults this is 48,000,006 cycles, and the two
+synchronizer cycles of the request come on top.
+
+The parameters are listed below. GRANT_LIMIT must be set to
+RUN_WDOG_RST + RELEASE_CYC of the instances. A larger value breaks the
+start rule of section 8.5, and a smaller one can revoke a working run.
+nsn_pwr_arb stops at elaboration when NUM_REQ or GRANT_LIMIT is 0.
 
 ============ ============= ===============================================
 Parameter    Default       Meaning
@@ -776,8 +811,10 @@ Offset Name            Access Fields
                               15 COMP_ACTIVE, 17:16 SOURCE of the last run
 0x00C  IRQ_STATUS      W1C    0 DONE, 1 SEC, 2 LOCKOUT
 0x010  IRQ_ENABLE      RW     as IRQ_STATUS
-0x020  START_WDOG      RW     start watchdog limit, reset START_WDOG_RST
-0x024  RUN_WDOG        RW     run watchdog limit, reset RUN_WDOG_RST
+0x020  START_WDOG      RW     start watchdog limit, reset 32'd50_000_000
+                              (START_WDOG_RST)
+0x024  RUN_WDOG        RW     run watchdog limit, reset 32'd9_500_000
+                              (RUN_WDOG_RST)
 0x040  MARKER          RO     32'h4E53_4E31
 0x044  CFG1 .. CFG15   RW     0x040 + 4n, configuration word n
 0x080  SEED_LO         RW     initial seed of a register run, bits 31:0
