@@ -16,7 +16,7 @@ include dv/mutants/mutants.mk
 include $(wildcard dv/model/*.mk)
 
 .PHONY: all lint test elab coverage formal mutants synth pnr clean \
-        lint-verilator lint-slang unit unit-% regs-check model-test taps-check runtime
+        lint-verilator lint-slang lint-params unit unit-% regs-check model-test taps-check runtime
 
 all: lint test elab
 
@@ -25,7 +25,7 @@ all: lint test elab
 # ============================================================================
 SHIPPED_BUILDS := nsn_top:rtl/nsn.f nsn_pwr_arb:rtl/nsn_pwr_arb.f
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-params
 
 lint-verilator:
 	@set -e; for b in $(SHIPPED_BUILDS); do \
@@ -39,6 +39,40 @@ lint-slang:
 	  top=$${b%%:*}; list=$${b#*:}; \
 	  echo "slang $$top"; \
 	  slang --quiet -Werror -f $$list --top $$top; \
+	done
+
+# Parameter rules checked at elaboration. Each case is TOP:LIST:EXPECT:OVERRIDES
+# with overrides joined by commas; EXPECT is pass, or the parameter whose
+# rule must stop the elaboration in both front ends with its own message.
+PARAM_CASES := \
+  nsn_top:rtl/nsn.f:pass:START_WDOG_RST=48000000 \
+  nsn_top:rtl/nsn.f:START_WDOG_RST:START_WDOG_RST=47999999 \
+  nsn_top:rtl/nsn.f:START_WDOG_RST:START_WDOG_RST=4000000 \
+  nsn_top:rtl/nsn.f:START_WDOG_RST:RUN_WDOG_RST=858893460,START_WDOG_RST=1000 \
+  nsn_top:rtl/nsn.f:pass:RELEASE_CYC=64 \
+  nsn_top:rtl/nsn.f:RELEASE_CYC:RELEASE_CYC=63,START_WDOG_RST=48000000
+
+lint-params:
+	@mkdir -p $(BUILD)/lint
+	@set -e; for c in $(PARAM_CASES); do \
+	  top=$$(echo $$c | cut -d: -f1); list=$$(echo $$c | cut -d: -f2); \
+	  expect=$$(echo $$c | cut -d: -f3); overrides=$$(echo $$c | cut -d: -f4 | tr , ' '); \
+	  vl=""; sl=""; for o in $$overrides; do vl="$$vl -G$$o"; sl="$$sl -G $$o"; done; \
+	  log=$(BUILD)/lint/params.log; \
+	  for fe in verilator slang; do \
+	    if [ $$fe = verilator ]; then \
+	      verilator --lint-only -Wall rtl/lint.vlt -f $$list --top-module $$top $$vl > $$log 2>&1 && rc=0 || rc=$$?; \
+	    else \
+	      slang --quiet -Werror -f $$list --top $$top $$sl > $$log 2>&1 && rc=0 || rc=$$?; \
+	    fi; \
+	    if [ $$expect = pass ] && [ $$rc -eq 0 ]; then \
+	      echo "PASS $$fe $$top $$overrides: elaborates"; \
+	    elif [ $$expect != pass ] && [ $$rc -ne 0 ] && grep -q "$$top: $$expect " $$log; then \
+	      echo "PASS $$fe $$top $$overrides: stopped by the $$expect rule"; \
+	    else \
+	      cat $$log; echo "FAIL $$fe $$top $$overrides: exit $$rc, expected $$expect"; exit 1; \
+	    fi; \
+	  done; \
 	done
 
 # ============================================================================

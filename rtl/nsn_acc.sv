@@ -7,7 +7,7 @@ module nsn_acc
   import nsn_acc_pkg::*;
 #(
     parameter logic [      31:0] IDCODE         = 32'h1A5B_1001,
-    parameter logic [WDOG_W-1:0] START_WDOG_RST = 32'd4_000_000,
+    parameter logic [WDOG_W-1:0] START_WDOG_RST = 32'd50_000_000,
     parameter logic [WDOG_W-1:0] RUN_WDOG_RST   = 32'd9_500_000
 ) (
     input  logic                        i_clk,

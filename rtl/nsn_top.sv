@@ -10,8 +10,9 @@ module nsn_top
     parameter int unsigned              AXI_ADDR_W     = 32,
     parameter int unsigned              AXI_DATA_W     = 64,
     parameter int unsigned              MAX_OUTSTAND   = 16,
-    parameter logic        [WDOG_W-1:0] START_WDOG_RST = 32'd4_000_000,
-    parameter logic        [WDOG_W-1:0] RUN_WDOG_RST   = 32'd9_500_000
+    parameter logic        [WDOG_W-1:0] START_WDOG_RST = 32'd50_000_000,
+    parameter logic        [WDOG_W-1:0] RUN_WDOG_RST   = 32'd9_500_000,
+    parameter logic        [WDOG_W-1:0] RELEASE_CYC    = 32'd100_000
 ) (
     // clocks, resets and straps
     input  logic                    i_clk,
@@ -152,6 +153,24 @@ module nsn_top
     output logic                    o_part_rvalid,
     input  logic                    i_part_rready
 );
+
+  // ==========================================================================
+  // Watchdog parameter rules
+  // ==========================================================================
+  // The instances of a chip take the token in turn, so the start limit must
+  // cover five holds of the others, each ended by the arbiter's grant limit.
+  localparam longint unsigned TOKEN_HOLD = longint'(RUN_WDOG_RST) + longint'(RELEASE_CYC);
+  localparam longint unsigned START_MIN = 64'd5 * TOKEN_HOLD;
+  localparam longint unsigned RELEASE_MIN = 64'd64;
+
+  if (longint'(START_WDOG_RST) < START_MIN) begin : g_start_wdog_rule
+    $fatal(1, "nsn_top: START_WDOG_RST %0d below 5 x (RUN_WDOG_RST + RELEASE_CYC) = %0d",
+           START_WDOG_RST, START_MIN);
+  end
+
+  if (longint'(RELEASE_CYC) < RELEASE_MIN) begin : g_release_rule
+    $fatal(1, "nsn_top: RELEASE_CYC %0d below %0d", RELEASE_CYC, RELEASE_MIN);
+  end
 
   // ==========================================================================
   // Reset and input synchronizers

@@ -96,6 +96,8 @@
  * ========================================================================== */
 #define NSN_START_WDOG_OFFSET           0x020u
 #define NSN_RUN_WDOG_OFFSET             0x024u
+#define NSN_START_WDOG_RESET            50000000u
+#define NSN_RUN_WDOG_RESET              9500000u
 
 /* ==========================================================================
  * Configuration record, CFGn at 0x040 + 4n for n = 1 to 15

@@ -5,8 +5,9 @@
 /*
  * Usage: test_regs_header SPEC.rst [--emit-sv FILE]
  *
- * The register map table (12.2), the configuration record table (10) and
- * the state and reason tables (8.2, 8.3) are parsed from the specification
+ * The register map table (12.2), the configuration record table (10), the
+ * state and reason tables (8.2, 8.3) and the watchdog defaults of the
+ * parameter table (2) are parsed from the specification
  * and compared both ways with the macros of nsn_regs.h. With --emit-sv the
  * header values are also written as SystemVerilog localparams, so the
  * register testbench addresses the RTL through this header.
@@ -421,6 +422,67 @@ static void check_reg_fields(const char *reg, const char *text)
   }
 }
 
+/* 32'd value with digit separators; returns 0 when none is found */
+static int parse_decimal32(const char *text, unsigned long *value)
+{
+  const char *digits = strstr(text, "32'd");
+  int         count = 0;
+
+  if (digits == NULL) {
+    return 0;
+  }
+  *value = 0;
+  for (digits += 4; isdigit((unsigned char)*digits) || *digits == '_'; digits++) {
+    if (*digits != '_') {
+      *value = *value * 10 + (unsigned long)(*digits - '0');
+      count++;
+    }
+  }
+  return count > 0 && *value <= 0xFFFFFFFFul;
+}
+
+/* Default of a top-level parameter from the table of section 2 */
+static int parameter_default(const char *parameter, unsigned long *value)
+{
+  struct table *table = calloc(1, sizeof *table);
+  int           found = 0;
+
+  if (!parse_table(find_section("2 Parameters"), table)) {
+    fail("parameter table not parsed");
+  }
+  for (int r = 0; r < table->rows && !found; r++) {
+    if (strcmp(table->cell[r][0], parameter) == 0) {
+      found = parse_decimal32(table->cell[r][1], value);
+    }
+  }
+  free(table);
+  return found;
+}
+
+/* Watchdog row: "reset 32'dN (PARAMETER)", equal to the header and to the
+ * parameter default */
+static void check_wdog_reset(const char *reg, const char *text, unsigned long header)
+{
+  unsigned long reset;
+  unsigned long fallback;
+  char          parameter[64];
+  const char   *open = strchr(text, '(');
+
+  if (!parse_decimal32(text, &reset) || open == NULL
+      || sscanf(open, "(%63[A-Z_])", parameter) != 1) {
+    fail("%s row: reset value or parameter not read from '%s'", reg, text);
+    return;
+  }
+  if (reset != header) {
+    fail("%s reset %lu, header %lu", reg, reset, header);
+  }
+  if (!parameter_default(parameter, &fallback)) {
+    fail("%s: parameter %s has no default in the parameter table", reg, parameter);
+  } else if (fallback != reset) {
+    fail("%s reset %lu, parameter %s default %lu", reg, reset, parameter, fallback);
+  }
+}
+
 static void check_register_map(void)
 {
   struct table *table = calloc(1, sizeof *table);
@@ -472,6 +534,15 @@ static void check_register_map(void)
     reg->seen = 1;
     if (reg->offset != offset) {
       fail("%s offset 0x%03x, header 0x%03x", name, offset, reg->offset);
+    }
+
+    if (strcmp(name, "START_WDOG") == 0) {
+      check_wdog_reset(name, text, NSN_START_WDOG_RESET);
+      continue;
+    }
+    if (strcmp(name, "RUN_WDOG") == 0) {
+      check_wdog_reset(name, text, NSN_RUN_WDOG_RESET);
+      continue;
     }
 
     if (strcmp(name, "CKPT_BUF") == 0) {
@@ -710,6 +781,10 @@ static int emit_sv(const char *path)
   fprintf(file, "localparam int unsigned NSN_CFG_FIRST = %u;\n", NSN_CFG_FIRST);
   fprintf(file, "localparam int unsigned NSN_CFG_LAST = %u;\n", NSN_CFG_LAST);
   fprintf(file, "localparam logic [31:0] NSN_CFG6_RESET = 32'h%08x;\n", NSN_CFG6_RESET);
+  fprintf(file, "localparam logic [31:0] NSN_START_WDOG_RESET = 32'd%lu;\n",
+          (unsigned long)NSN_START_WDOG_RESET);
+  fprintf(file, "localparam logic [31:0] NSN_RUN_WDOG_RESET = 32'd%lu;\n",
+          (unsigned long)NSN_RUN_WDOG_RESET);
   fprintf(file, "localparam logic [31:0] NSN_MARKER_VALUE = 32'h%08x;\n", NSN_MARKER_VALUE);
   fprintf(file, "localparam int unsigned NSN_CKPT_BUF_ENTRIES = %u;\n", NSN_CKPT_BUF_ENTRIES);
   fprintf(file, "localparam logic [11:0] NSN_CKPT_BUF_HI_DELTA = 12'h%03x;\n",
