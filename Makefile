@@ -50,7 +50,10 @@ PARAM_CASES := \
   nsn_top:rtl/nsn.f:START_WDOG_RST:START_WDOG_RST=4000000 \
   nsn_top:rtl/nsn.f:START_WDOG_RST:RUN_WDOG_RST=858893460,START_WDOG_RST=1000 \
   nsn_top:rtl/nsn.f:pass:RELEASE_CYC=64 \
-  nsn_top:rtl/nsn.f:RELEASE_CYC:RELEASE_CYC=63,START_WDOG_RST=48000000
+  nsn_top:rtl/nsn.f:RELEASE_CYC:RELEASE_CYC=63,START_WDOG_RST=48000000 \
+  nsn_pwr_arb:rtl/nsn_pwr_arb.f:pass:GRANT_LIMIT=1 \
+  nsn_pwr_arb:rtl/nsn_pwr_arb.f:GRANT_LIMIT:GRANT_LIMIT=0 \
+  nsn_pwr_arb:rtl/nsn_pwr_arb.f:NUM_REQ:NUM_REQ=0
 
 lint-params:
 	@mkdir -p $(BUILD)/lint
