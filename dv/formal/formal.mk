@@ -13,8 +13,8 @@ endif
 
 FORMAL_DIR        := $(ROOT)/dv/formal
 FORMAL_OUT        ?= $(ROOT)/build/formal
-FORMAL_PROOFS     ?= occ_pulses prpg_matrix misr_matrix fence kon_bound
-FORMAL_SVA_TBS    ?= occ_pulses prpg_matrix misr_matrix fence kon_bound
+FORMAL_PROOFS     ?= occ_pulses prpg_matrix misr_matrix fence kon_bound pwr_arb pwr_arb_edge
+FORMAL_SVA_TBS    ?= occ_pulses prpg_matrix misr_matrix fence kon_bound pwr_arb
 FORMAL_SEEDS      ?= 1 2 3
 
 # Proofs that fail on the current RTL; they still run and must fail, and
