@@ -636,7 +636,10 @@ synchronized request high while no grant is out, and it stays until the
 synchronized request falls. The next grant is given no earlier than the
 cycle after the grant has dropped, so o_gnt is all low for at least one
 cycle between two grants. After reset no grant is out, requester 0 is
-first in the search and no requester is skipped.
+first in the search and no requester is skipped. An instance raises its
+request only while it sees its grant low, so a grant it did not ask for,
+such as one given to a request line stuck high from power-up, is never
+taken as its own.
 
 A grant is high for at most GRANT_LIMIT cycles. When the synchronized
 request is still high in the last of these cycles, the grant is revoked and
