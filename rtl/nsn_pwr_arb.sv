@@ -13,6 +13,7 @@ module nsn_pwr_arb #(
 );
 
   localparam int unsigned IDX_W = (NUM_REQ > 1) ? $clog2(NUM_REQ) : 1;
+  localparam int unsigned PAD_N = 2 ** IDX_W;
   localparam int unsigned AGE_W = (GRANT_LIMIT > 1) ? $clog2(GRANT_LIMIT) : 1;
   localparam logic [AGE_W-1:0] AGE_LAST = AGE_W'(GRANT_LIMIT - 1);
 
@@ -35,6 +36,7 @@ module nsn_pwr_arb #(
   logic               age_end;
   logic               revoke;
   logic [NUM_REQ-1:0] eligible;
+  logic [  PAD_N-1:0] eligible_pad;
   logic [NUM_REQ-1:0] pick;
   logic [  IDX_W-1:0] pick_idx;
   logic               pick_any;
@@ -69,10 +71,13 @@ module nsn_pwr_arb #(
   // ==========================================================================
   // Round-robin pick
   // ==========================================================================
-  // The search starts after the last holder
+  // The search starts after the last holder. The requests are padded to a
+  // power of two, so no index can pass their end.
+  assign eligible_pad = PAD_N'(eligible);
+  assign pick         = pick_any ? NUM_REQ'(1) << pick_idx : '0;
+
   always_comb begin
     logic [IDX_W-1:0] idx;
-    pick     = '0;
     pick_idx = last_r;
     pick_any = 1'b0;
     for (int unsigned k = 1; k <= NUM_REQ; k++) begin
@@ -81,10 +86,9 @@ module nsn_pwr_arb #(
       end else begin
         idx = IDX_W'(int'(last_r) + k);
       end
-      if (!pick_any && eligible[idx]) begin
-        pick_any  = 1'b1;
-        pick[idx] = 1'b1;
-        pick_idx  = idx;
+      if (!pick_any && eligible_pad[idx]) begin
+        pick_any = 1'b1;
+        pick_idx = idx;
       end
     end
   end
