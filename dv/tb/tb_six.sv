@@ -11,6 +11,7 @@ module tb_six;
   localparam int unsigned NUM_CHAINS = 128;
   localparam int unsigned NUM_DOMAINS = 4;
   localparam int unsigned RELEASE_EDGES = 4;
+  localparam int unsigned SYNC_CYCLES = 2;
   localparam int unsigned EXP_WORDS = 64;
   localparam int unsigned EXP_VERDICT = 2;
   localparam int unsigned EXP_REASON = 3;
@@ -18,7 +19,45 @@ module tb_six;
   localparam int unsigned EXP_PAT_DONE = 6;
   localparam int unsigned EXP_MISR = 7;
   localparam int unsigned EXP_CHECK = 11;
-  localparam logic [2:0] STATE_TOKEN = 3'd2;
+
+  // ==========================================================================
+  // Scaled watchdog limits
+  // ==========================================================================
+  // A key-on run of the requirement is too long to simulate six times, so
+  // every limit keeps its ratio to the run length. The key-on run has
+  // 8,787,457 sequencer cycles and the keyon_n2 case 5,311 (both from the
+  // model), a factor of about 1,655. The release time would scale to 60
+  // cycles, below the specification's floor of 64, which is a fixed cost of a
+  // run that ends by its run watchdog, so the floor is taken.
+  localparam longint unsigned KEYON_RUN_CYCLES = 64'd8_787_457;
+  localparam longint unsigned CASE_RUN_CYCLES = 64'd5_311;
+  localparam longint unsigned START_WDOG_RST = 64'd50_000_000;
+  localparam longint unsigned START_WDOG_OLD_RST = 64'd4_000_000;
+  localparam longint unsigned RUN_WDOG_RST = 64'd9_500_000;
+  localparam longint unsigned RELEASE_CYC = 64'd100_000;
+  localparam longint unsigned RELEASE_FLOOR = 64'd64;
+
+  localparam longint unsigned START_WDOG_NEW =
+      (START_WDOG_RST * CASE_RUN_CYCLES + KEYON_RUN_CYCLES / 2) / KEYON_RUN_CYCLES;
+  localparam longint unsigned START_WDOG_OLD =
+      (START_WDOG_OLD_RST * CASE_RUN_CYCLES + KEYON_RUN_CYCLES / 2) / KEYON_RUN_CYCLES;
+  localparam longint unsigned RUN_WDOG_SCALED =
+      (RUN_WDOG_RST * CASE_RUN_CYCLES + KEYON_RUN_CYCLES / 2) / KEYON_RUN_CYCLES;
+  localparam longint unsigned RELEASE_RATIO =
+      (RELEASE_CYC * CASE_RUN_CYCLES + KEYON_RUN_CYCLES / 2) / KEYON_RUN_CYCLES;
+  localparam longint unsigned RELEASE_SCALED =
+      (RELEASE_RATIO < RELEASE_FLOOR) ? RELEASE_FLOOR : RELEASE_RATIO;
+  localparam longint unsigned GRANT_LIMIT = RUN_WDOG_SCALED + RELEASE_SCALED;
+
+  // Longest wait of a request for its grant, synchronizer included
+  localparam longint unsigned GRANT_WAIT_BOUND =
+      (NUM_BLOCKS - 1) * (GRANT_LIMIT + 1) + 1 + SYNC_CYCLES;
+
+  typedef enum int {
+    OUT_PASS,
+    OUT_START_WDOG,
+    OUT_RUN_WDOG
+  } outcome_e;
 
   // ==========================================================================
   // Clocks and pins
@@ -41,8 +80,10 @@ module tb_six;
     trst_n    = 1'b0;
   end
 
-  logic [NUM_BLOCKS-1:0] pwr_req;
-  logic [NUM_BLOCKS-1:0] pwr_gnt;
+  logic [NUM_BLOCKS-1:0] blk_req;  // o_pwr_req of each block
+  logic [NUM_BLOCKS-1:0] blk_gnt;  // i_pwr_gnt of each block
+  logic [NUM_BLOCKS-1:0] arb_req;
+  logic [NUM_BLOCKS-1:0] arb_gnt;
   logic [NUM_BLOCKS-1:0] done;
   logic [NUM_BLOCKS-1:0] busy;
   logic [NUM_BLOCKS-1:0] pass_rail;
@@ -53,26 +94,39 @@ module tb_six;
   // ==========================================================================
   // Settings and results
   // ==========================================================================
+  string test_name = "";
   string otp_path = "";
   string exp_path = "";
   logic [63:0] exp_words[EXP_WORDS];
-  int stuck = 2;  // block whose OTP never answers in run 2
-  int unsigned start_wdog_run2 = 50_000;
+  int stuck = 0;
+  longint unsigned start_wdog = START_WDOG_NEW;
+  longint unsigned run_wdog = RUN_WDOG_SCALED;
   longint unsigned max_cycles = 64'd400_000;
   longint unsigned cycle = 0;
   int run_index = 0;
   longint unsigned start_cycle = 0;
   longint unsigned done_cycle[NUM_BLOCKS];
   bit done_seen[NUM_BLOCKS];
-  int unsigned grant_count[NUM_BLOCKS];
+  int unsigned blk_grant_count[NUM_BLOCKS];
+  int unsigned arb_grant_count[NUM_BLOCKS];
+  longint unsigned blk_grant_cycle[NUM_BLOCKS];
+  longint unsigned req_rise_cycle[NUM_BLOCKS];
+  bit req_rise_seen[NUM_BLOCKS];
+  bit test_mode_seen[NUM_BLOCKS];
   int unsigned grant_order[$];
+  int unsigned revoke_count = 0;
   int unsigned two_holders = 0;
   bit setup_req[NUM_BLOCKS];
   bit check_req[NUM_BLOCKS];
-  bit expect_pass[NUM_BLOCKS];
+  outcome_e expect_out[NUM_BLOCKS];
+
+  // Faults on the token lines, set by the main sequence
+  bit otp_silent[NUM_BLOCKS];
+  bit gnt_stuck_low[NUM_BLOCKS];
+  bit req_stuck_armed[NUM_BLOCKS];  // request sticks high at its next rise
 
   function automatic void fail(input string message);
-    tb_error($sformatf("six: %s", message));
+    tb_error($sformatf("%s: %s", test_name, message));
   endfunction
 
   function automatic void expect_eq(input string what, input logic [63:0] seen,
@@ -82,16 +136,26 @@ module tb_six;
     end
   endfunction
 
+  function automatic string outcome_name(input outcome_e outcome);
+    case (outcome)
+      OUT_PASS:       return "pass";
+      OUT_START_WDOG: return "START_WDOG";
+      OUT_RUN_WDOG:   return "RUN_WDOG";
+      default:        return "?";
+    endcase
+  endfunction
+
   // ==========================================================================
   // Shared token arbiter
   // ==========================================================================
   nsn_pwr_arb #(
-      .NUM_REQ(NUM_BLOCKS)
+      .NUM_REQ    (NUM_BLOCKS),
+      .GRANT_LIMIT(32'(GRANT_LIMIT))
   ) u_arb (
       .i_clk  (clk),
       .i_rst_n(arb_rst_n),
-      .i_req  (pwr_req),
-      .o_gnt  (pwr_gnt)
+      .i_req  (arb_req),
+      .o_gnt  (arb_gnt)
   );
 
   // ==========================================================================
@@ -126,6 +190,7 @@ module tb_six;
     logic        [           15:0] adc_data = '0;
     logic                          adc_valid = 1'b0;
     logic                          block_in_reset;
+    logic                          req_stuck = 1'b0;
     int unsigned                   high_edges = 0;
 
     always @(posedge clk) begin
@@ -133,6 +198,14 @@ module tb_six;
     end
 
     assign block_in_reset = !rst_n || (high_edges < RELEASE_EDGES);
+
+    // Token lines between the block and the arbiter
+    always @(posedge blk_req[k]) begin
+      if (req_stuck_armed[k]) req_stuck = 1'b1;
+    end
+
+    assign arb_req[k] = blk_req[k] | req_stuck;
+    assign blk_gnt[k] = arb_gnt[k] & !gnt_stuck_low[k];
 
     nsn_top u_dut (
         .i_clk          (clk),
@@ -164,8 +237,8 @@ module tb_six;
         .o_fail_rail    (fail_rail[k]),
         .o_busy         (busy[k]),
         .o_irq          (),
-        .o_pwr_req      (pwr_req[k]),
-        .i_pwr_gnt      (pwr_gnt[k]),
+        .o_pwr_req      (blk_req[k]),
+        .i_pwr_gnt      (blk_gnt[k]),
         .o_otp_req      (otp_req),
         .o_otp_addr     (otp_addr),
         .i_otp_gnt      (otp_gnt),
@@ -326,12 +399,16 @@ module tb_six;
       u_otp.load_image(otp_path);
     end
 
-    always begin
+    always begin : setup_block
+      logic [31:0] value;
       wait (setup_req[k]);
-      if (start_wdog_run2 != 0) begin
-        u_apb.write_ok(REG_START_WDOG, start_wdog_run2);
-      end
-      u_otp.silent = (k == stuck);
+      u_apb.write_ok(REG_START_WDOG, 32'(start_wdog));
+      u_apb.write_ok(REG_RUN_WDOG, 32'(run_wdog));
+      u_apb.read_ok(REG_START_WDOG, value);
+      expect_eq($sformatf("block %0d START_WDOG", k), 64'(value), start_wdog);
+      u_apb.read_ok(REG_RUN_WDOG, value);
+      expect_eq($sformatf("block %0d RUN_WDOG", k), 64'(value), run_wdog);
+      u_otp.silent = otp_silent[k];
       setup_req[k] = 1'b0;
     end
 
@@ -339,7 +416,8 @@ module tb_six;
       logic  [31:0] status;
       logic  [31:0] low;
       logic  [31:0] high;
-      logic  [31:0] value;
+      logic  [31:0] ckpt_count;
+      logic  [31:0] pat_done;
       string        name;
       wait (check_req[k]);
       name = $sformatf("run %0d block %0d", run_index, k);
@@ -347,26 +425,51 @@ module tb_six;
       u_apb.read_ok(REG_STATUS, status);
       u_apb.read_ok(REG_MISR_LO, low);
       u_apb.read_ok(REG_MISR_HI, high);
+      u_apb.read_ok(REG_CKPT_COUNT, ckpt_count);
+      u_apb.read_ok(REG_PAT_DONE, pat_done);
       expect_eq({name, " STATUS.DONE"}, 64'(status[ST_DONE]), 64'(1));
       expect_eq({name, " STATUS.SOURCE"}, 64'(status[ST_SOURCE_LSB+:2]), 64'(SOURCE_PWR_GOOD));
-      if (expect_pass[k]) begin
-        expect_eq({name, " rails"}, 64'({pass_rail[k], fail_rail[k]}),
-                  64'(exp_words[EXP_VERDICT][0] ? RAILS_PASS : RAILS_FAIL));
-        expect_eq({name, " STATUS.PASS"}, 64'(status[ST_PASS]), 64'(exp_words[EXP_VERDICT][0]));
-        expect_eq({name, " STATUS.REASON"}, 64'(status[ST_REASON_LSB+:4]), exp_words[EXP_REASON]);
-        expect_eq({name, " MISR"}, {high, low}, exp_words[EXP_MISR]);
-        u_apb.read_ok(REG_CKPT_COUNT, value);
-        expect_eq({name, " CKPT_COUNT"}, 64'(value[15:0]), exp_words[EXP_CKPT_COUNT]);
-        u_apb.read_ok(REG_PAT_DONE, value);
-        expect_eq({name, " PAT_DONE"}, 64'(value[19:0]), exp_words[EXP_PAT_DONE]);
-      end else begin
-        expect_eq({name, " rails"}, 64'({pass_rail[k], fail_rail[k]}), 64'(RAILS_FAIL));
-        expect_eq({name, " STATUS.PASS"}, 64'(status[ST_PASS]), 64'(0));
-        expect_eq({name, " STATUS.REASON"}, 64'(status[ST_REASON_LSB+:4]), 64'(REASON_START_WDOG));
-      end
-      $display("RESULT: %s: verdict at cycle %0d (%0d after the start), %s, reason %0d, MISR %016h",
-               name, done_cycle[k], done_cycle[k] - start_cycle, status[ST_PASS] ? "pass" : "fail",
-               status[ST_REASON_LSB+:4], {high, low});
+
+      case (expect_out[k])
+        OUT_PASS: begin
+          expect_eq({name, " rails"}, 64'({pass_rail[k], fail_rail[k]}), 64'(RAILS_PASS));
+          expect_eq({name, " STATUS.PASS"}, 64'(status[ST_PASS]), 64'(1));
+          expect_eq({name, " STATUS.REASON"}, 64'(status[ST_REASON_LSB+:4]),
+                    exp_words[EXP_REASON]);
+          expect_eq({name, " MISR"}, {high, low}, exp_words[EXP_MISR]);
+          expect_eq({name, " CKPT_COUNT"}, 64'(ckpt_count[15:0]), exp_words[EXP_CKPT_COUNT]);
+          expect_eq({name, " PAT_DONE"}, 64'(pat_done[19:0]), exp_words[EXP_PAT_DONE]);
+        end
+
+        // Never granted: the run ends before test mode with cleared results
+        OUT_START_WDOG: begin
+          expect_eq({name, " rails"}, 64'({pass_rail[k], fail_rail[k]}), 64'(RAILS_FAIL));
+          expect_eq({name, " STATUS.PASS"}, 64'(status[ST_PASS]), 64'(0));
+          expect_eq({name, " STATUS.REASON"}, 64'(status[ST_REASON_LSB+:4]),
+                    64'(REASON_START_WDOG));
+          expect_eq({name, " MISR"}, {high, low}, 64'(0));
+          expect_eq({name, " CKPT_COUNT"}, 64'(ckpt_count[15:0]), 64'(0));
+          expect_eq({name, " PAT_DONE"}, 64'(pat_done[19:0]), 64'(0));
+          expect_eq({name, " test mode seen"}, 64'(test_mode_seen[k]), 64'(0));
+        end
+
+        // The run watchdog expires in RELEASE, after every pattern
+        OUT_RUN_WDOG: begin
+          expect_eq({name, " rails"}, 64'({pass_rail[k], fail_rail[k]}), 64'(RAILS_FAIL));
+          expect_eq({name, " STATUS.PASS"}, 64'(status[ST_PASS]), 64'(0));
+          expect_eq({name, " STATUS.REASON"}, 64'(status[ST_REASON_LSB+:4]),
+                    64'(REASON_RUN_WDOG));
+          expect_eq({name, " MISR"}, {high, low}, exp_words[EXP_MISR]);
+          expect_eq({name, " CKPT_COUNT"}, 64'(ckpt_count[15:0]), exp_words[EXP_CKPT_COUNT]);
+          expect_eq({name, " PAT_DONE"}, 64'(pat_done[19:0]), exp_words[EXP_PAT_DONE]);
+        end
+
+        default: fail({name, " has no expected outcome"});
+      endcase
+
+      $display("RESULT: %s: verdict %0d cycles after the start, %s, reason %0d, expected %s, MISR %016h",
+               name, done_cycle[k] - start_cycle, status[ST_PASS] ? "pass" : "fail",
+               status[ST_REASON_LSB+:4], outcome_name(expect_out[k]), {high, low});
       check_req[k] = 1'b0;
     end
 
@@ -380,7 +483,7 @@ module tb_six;
 
     always @(negedge clk) begin
       scan_en_low_phase = scan_en;
-      gnt_low_phase     = pwr_gnt[k];
+      gnt_low_phase     = blk_gnt[k] & arb_gnt[k];
     end
 
     for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_domain
@@ -409,8 +512,16 @@ module tb_six;
   // ==========================================================================
   // Token and verdict monitors
   // ==========================================================================
-  logic [NUM_BLOCKS-1:0] gnt_q = '0;
+  logic [NUM_BLOCKS-1:0] arb_gnt_q = '0;
+  logic [NUM_BLOCKS-1:0] blk_gnt_q = '0;
+  logic [NUM_BLOCKS-1:0] blk_req_q = '0;
   logic [NUM_BLOCKS-1:0] done_q = '0;
+  longint unsigned gnt_length[NUM_BLOCKS];
+  longint unsigned req_high_length[NUM_BLOCKS];
+  longint unsigned wait_length[NUM_BLOCKS];
+  bit granted_in_period[NUM_BLOCKS];
+  bit revoked[NUM_BLOCKS];
+  bit wait_reported[NUM_BLOCKS];
 
   // The arbiter's reset is synchronous, so its grants are known from the
   // edge after the first one with the reset low.
@@ -418,30 +529,99 @@ module tb_six;
 
   always @(posedge clk) begin
     cycle++;
-    if (arb_reset_seen && ($countones(pwr_gnt) > 1 || $isunknown(pwr_gnt))) begin
+    if (arb_reset_seen && ($countones(arb_gnt) > 1 || $isunknown(arb_gnt))) begin
       two_holders++;
       if (two_holders <= 4) begin
-        fail($sformatf("token grants %b at cycle %0d", pwr_gnt, cycle));
+        fail($sformatf("token grants %b at cycle %0d", arb_gnt, cycle));
       end
     end
     if ($countones(in_shift) > 1) begin
       fail($sformatf("blocks %b shift at once at cycle %0d", in_shift, cycle));
     end
+
     for (int k = 0; k < NUM_BLOCKS; k++) begin
-      if (pwr_gnt[k] === 1'b1 && gnt_q[k] !== 1'b1) begin
-        grant_count[k]++;
-        grant_order.push_back(k);
+      if (arb_reset_seen && arb_rst_n === 1'b1) begin
+        // grant given
+        if (arb_gnt[k] === 1'b1 && arb_gnt_q[k] !== 1'b1) begin
+          arb_grant_count[k]++;
+          grant_order.push_back(k);
+          gnt_length[k] = 0;
+          if (arb_gnt_q != '0) begin
+            fail($sformatf("grant to block %0d at cycle %0d with no all-low cycle after grants %b",
+                           k, cycle, arb_gnt_q));
+          end
+          if (revoked[k]) begin
+            fail($sformatf("block %0d granted at cycle %0d after a revoke, request never low",
+                           k, cycle));
+          end else if (granted_in_period[k]) begin
+            fail($sformatf("block %0d granted twice in one request at cycle %0d", k, cycle));
+          end
+          granted_in_period[k] = 1'b1;
+        end
+        if (arb_gnt[k] === 1'b1) begin
+          gnt_length[k]++;
+          if (gnt_length[k] == GRANT_LIMIT + 1) begin
+            fail($sformatf("grant of block %0d longer than GRANT_LIMIT (%0d) at cycle %0d", k,
+                           GRANT_LIMIT, cycle));
+          end
+        end
+
+        // grant dropped, revoked when the request had not fallen
+        if (arb_gnt[k] !== 1'b1 && arb_gnt_q[k] === 1'b1 && req_high_length[k] > SYNC_CYCLES) begin
+          revoke_count++;
+          revoked[k] = 1'b1;
+          $display("RESULT: block %0d grant revoked at cycle %0d after %0d cycles", k, cycle,
+                   gnt_length[k]);
+          if (gnt_length[k] != GRANT_LIMIT) begin
+            fail($sformatf("block %0d grant revoked after %0d cycles, GRANT_LIMIT %0d", k,
+                           gnt_length[k], GRANT_LIMIT));
+          end
+        end
+
+        // request
+        if (arb_req[k] === 1'b1) begin
+          req_high_length[k]++;
+        end else begin
+          req_high_length[k]   = 0;
+          granted_in_period[k] = 1'b0;
+          revoked[k]           = 1'b0;
+        end
+
+        // wait for the grant
+        if (arb_req[k] === 1'b1 && !granted_in_period[k] && arb_gnt[k] !== 1'b1) begin
+          wait_length[k]++;
+          if (wait_length[k] > GRANT_WAIT_BOUND && !wait_reported[k]) begin
+            wait_reported[k] = 1'b1;
+            fail($sformatf("block %0d waits more than %0d cycles for the grant at cycle %0d", k,
+                           GRANT_WAIT_BOUND, cycle));
+          end
+        end else begin
+          wait_length[k] = 0;
+        end
       end
+
+      if (blk_req[k] === 1'b1 && blk_req_q[k] !== 1'b1 && !req_rise_seen[k]) begin
+        req_rise_seen[k]  = 1'b1;
+        req_rise_cycle[k] = cycle;
+      end
+      if (blk_gnt[k] === 1'b1 && blk_gnt_q[k] !== 1'b1) begin
+        blk_grant_count[k]++;
+        blk_grant_cycle[k] = cycle;
+      end
+      if (test_mode[k] === 1'b1) test_mode_seen[k] = 1'b1;
       if (done[k] === 1'b1 && done_q[k] !== 1'b1 && !done_seen[k]) begin
         done_seen[k]  = 1'b1;
         done_cycle[k] = cycle;
       end
     end
-    gnt_q  = pwr_gnt;
-    done_q = done;
+
+    arb_gnt_q = arb_gnt;
+    blk_gnt_q = blk_gnt;
+    blk_req_q = blk_req;
+    done_q    = done;
     if (arb_rst_n === 1'b0) arb_reset_seen = 1'b1;
     if (cycle > max_cycles) begin
-      $fatal(1, "WATCHDOG: six passed its limit of %0d cycles", max_cycles);
+      $fatal(1, "WATCHDOG: %s passed its limit of %0d cycles", test_name, max_cycles);
     end
   end
 
@@ -458,16 +638,44 @@ module tb_six;
     return (codeword[31:16] == 0) ? 1 : int'(codeword[31:16]);
   endfunction
 
+  // Verdict bound of the specification, from the start event
+  function automatic longint unsigned verdict_bound();
+    return start_wdog + run_wdog + part_rst_cycles() + 64;
+  endfunction
+
+  // Programs the watchdogs and the OTP faults of every block
+  task automatic setup_all();
+    @(posedge clk);
+    #(DRIVE_SKEW_PS);
+    pwr_good = 1'b0;
+    wait_cycles(10);
+    for (int k = 0; k < NUM_BLOCKS; k++) setup_req[k] = 1'b1;
+    for (int k = 0; k < NUM_BLOCKS; k++) wait (!setup_req[k]);
+  endtask
+
   // Starts all six blocks together from power good and checks each verdict
-  task automatic run_all(input int index, input longint unsigned limit);
+  task automatic run_all(input int index, input bit first_after_reset);
     longint unsigned last;
+    longint unsigned limit;
+    longint unsigned first_rise;
+    int unsigned     expect_revokes;
+    int unsigned     expect_arb;
+    int unsigned     expect_blk;
+    int              first_block;
     bit              all_done;
+    string           name;
+
     run_index = index;
     grant_order.delete();
+    revoke_count = 0;
     for (int k = 0; k < NUM_BLOCKS; k++) begin
-      done_seen[k]   = 1'b0;
-      grant_count[k] = 0;
+      done_seen[k]       = 1'b0;
+      req_rise_seen[k]   = 1'b0;
+      test_mode_seen[k]  = 1'b0;
+      blk_grant_count[k] = 0;
+      arb_grant_count[k] = 0;
     end
+    limit = verdict_bound() + 1000;
 
     @(posedge clk);
     start_cycle = cycle;
@@ -488,15 +696,46 @@ module tb_six;
     for (int k = 0; k < NUM_BLOCKS; k++) check_req[k] = 1'b1;
     for (int k = 0; k < NUM_BLOCKS; k++) wait (!check_req[k]);
 
+    // grants seen at the arbiter and at the block, verdict times
     last = 0;
+    expect_revokes = 0;
     for (int k = 0; k < NUM_BLOCKS; k++) begin
-      if (done_seen[k] && done_cycle[k] > last) last = done_cycle[k];
-      if (expect_pass[k]) begin
-        expect_eq($sformatf("run %0d block %0d grants", index, k), 64'(grant_count[k]), 64'(1));
-      end else begin
-        expect_eq($sformatf("run %0d block %0d grants", index, k), 64'(grant_count[k]), 64'(0));
+      name = $sformatf("run %0d block %0d", index, k);
+      if (gnt_stuck_low[k] || req_stuck_armed[k]) expect_revokes++;
+      expect_arb = (expect_out[k] != OUT_START_WDOG || gnt_stuck_low[k]) ? 1 : 0;
+      expect_blk = (expect_out[k] != OUT_START_WDOG) ? 1 : 0;
+      expect_eq({name, " grants at the arbiter"}, 64'(arb_grant_count[k]), 64'(expect_arb));
+      expect_eq({name, " grants at the block"}, 64'(blk_grant_count[k]), 64'(expect_blk));
+      if (!done_seen[k]) continue;
+      if (done_cycle[k] > last) last = done_cycle[k];
+      if (done_cycle[k] - start_cycle > verdict_bound()) begin
+        fail($sformatf("%s verdict %0d cycles after the start, bound %0d", name,
+                       done_cycle[k] - start_cycle, verdict_bound()));
+      end
+      if (expect_out[k] == OUT_START_WDOG && done_cycle[k] - start_cycle < start_wdog) begin
+        fail($sformatf("%s start watchdog ended the run after %0d cycles, START_WDOG %0d", name,
+                       done_cycle[k] - start_cycle, start_wdog));
+      end
+      if (blk_grant_count[k] != 0) begin
+        $display("RESULT: %s: grant %0d cycles after the start, START_WDOG %0d", name,
+                 blk_grant_cycle[k] - start_cycle, start_wdog);
       end
     end
+    expect_eq($sformatf("run %0d revokes", index), 64'(revoke_count), 64'(expect_revokes));
+
+    // After reset the search starts at requester 0
+    if (first_after_reset && grant_order.size() > 0) begin
+      first_rise  = 64'hFFFF_FFFF_FFFF_FFFF;
+      first_block = -1;
+      for (int k = 0; k < NUM_BLOCKS; k++) begin
+        if (req_rise_seen[k] && req_rise_cycle[k] < first_rise) begin
+          first_rise  = req_rise_cycle[k];
+          first_block = k;
+        end
+      end
+      expect_eq($sformatf("run %0d first holder", index), 64'(grant_order[0]), 64'(first_block));
+    end
+
     $display("RESULT: run %0d: grant order %p, last verdict %0d cycles after the start (%0.3f ms)",
              index, grant_order, last - start_cycle,
              real'(last - start_cycle) * real'(CLK_PERIOD_PS) * 1.0e-9);
@@ -505,14 +744,26 @@ module tb_six;
   initial begin : main
     int unsigned     value;
     longint unsigned limit;
-    longint unsigned bound;
+    longint unsigned case_run;
 
+    if (!$value$plusargs("TEST=%s", test_name)) $fatal(1, "tb_six needs +TEST");
     void'($value$plusargs("OTP0=%s", otp_path));
     if (!$value$plusargs("EXP0=%s", exp_path)) begin
       $fatal(1, "tb_six needs +EXP0");
     end
+    if (!$value$plusargs("RUN_CYCLES=%d", case_run)) begin
+      $fatal(1, "tb_six needs +RUN_CYCLES, the model's sequencer cycles of the case");
+    end
+    if (case_run != CASE_RUN_CYCLES) begin
+      $fatal(1, "EXPECT: the case runs %0d sequencer cycles, the scaled limits assume %0d",
+             case_run, CASE_RUN_CYCLES);
+    end
+    if (test_name == "six_ratio_old") start_wdog = START_WDOG_OLD;
+    if (test_name == "six_share") stuck = 2;
+    if (test_name == "six_req_high") stuck = 2;
     if ($value$plusargs("SIX_STUCK=%d", value)) stuck = value;
-    if ($value$plusargs("SIX_START_WDOG=%d", value)) start_wdog_run2 = value;
+    if ($value$plusargs("SIX_START_WDOG=%d", value)) start_wdog = value;
+    if ($value$plusargs("SIX_RUN_WDOG=%d", value)) run_wdog = value;
     if ($value$plusargs("MAX_CYCLES=%d", limit)) max_cycles = limit;
     for (int n = 0; n < EXP_WORDS; n++) exp_words[n] = 'x;
     $readmemh(exp_path, exp_words);
@@ -523,11 +774,19 @@ module tb_six;
       $fatal(1, "EXPECT: the case of tb_six must pass");
     end
     for (int k = 0; k < NUM_BLOCKS; k++) begin
-      setup_req[k] = 1'b0;
-      check_req[k] = 1'b0;
+      setup_req[k]       = 1'b0;
+      check_req[k]       = 1'b0;
+      otp_silent[k]      = 1'b0;
+      gnt_stuck_low[k]   = 1'b0;
+      req_stuck_armed[k] = 1'b0;
+      expect_out[k]      = OUT_PASS;
     end
-    $display("TEST: six, %0d blocks, block %0d stuck in run 2, START_WDOG %0d in run 2",
-             NUM_BLOCKS, stuck, start_wdog_run2);
+    $display("TEST: %s, %0d blocks, block %0d stuck, START_WDOG %0d, RUN_WDOG %0d, GRANT_LIMIT %0d",
+             test_name, NUM_BLOCKS, stuck, start_wdog, run_wdog, GRANT_LIMIT);
+    $display("TEST: limits scaled by %0d / %0d, START_WDOG %0.2f runs (old ratio %0.2f)",
+             CASE_RUN_CYCLES, KEYON_RUN_CYCLES,
+             real'(START_WDOG_NEW) / real'(CASE_RUN_CYCLES),
+             real'(START_WDOG_OLD) / real'(CASE_RUN_CYCLES));
 
     // power-up
     wait_cycles(10);
@@ -538,36 +797,56 @@ module tb_six;
     arb_rst_n = 1'b1;
     wait_cycles(20);
 
-    // run 1: every block good
-    for (int k = 0; k < NUM_BLOCKS; k++) expect_pass[k] = 1'b1;
-    run_all(1, 200_000);
+    case (test_name)
+      // every block good, then one block's OTP never answers, so it fails by
+      // its own start watchdog and never asks for the token
+      "six_share": begin
+        setup_all();
+        run_all(1, 1'b1);
+        otp_silent[stuck] = 1'b1;
+        expect_out[stuck] = OUT_START_WDOG;
+        setup_all();
+        run_all(2, 1'b0);
+      end
 
-    // run 2: one block's OTP never answers, so it fails by its own start
-    // watchdog and never asks for the token
-    @(posedge clk);
-    #(DRIVE_SKEW_PS);
-    pwr_good = 1'b0;
-    wait_cycles(10);
-    for (int k = 0; k < NUM_BLOCKS; k++) setup_req[k] = 1'b1;
-    for (int k = 0; k < NUM_BLOCKS; k++) wait (!setup_req[k]);
-    for (int k = 0; k < NUM_BLOCKS; k++) expect_pass[k] = (k != stuck);
-    bound = longint'((start_wdog_run2 != 0) ? start_wdog_run2 : 32'd4_000_000) + 9_500_000 +
-        part_rst_cycles() + 64;
-    run_all(2, bound + 1000);
-    if (done_cycle[stuck] - start_cycle > bound) begin
-      fail($sformatf(
-           "stuck block's verdict after %0d cycles, bound %0d",
-           done_cycle[stuck] - start_cycle,
-           bound
-           ));
-    end
-    $display("RESULT: run 2: stuck block %0d failed %0d cycles after the start, START_WDOG %0d",
-             stuck, done_cycle[stuck] - start_cycle, start_wdog_run2);
+      // the start limit of the old reset values covers less than one run of
+      // the first holder, so the five others end by their start watchdog
+      "six_ratio_old": begin
+        for (int k = 1; k < NUM_BLOCKS; k++) expect_out[k] = OUT_START_WDOG;
+        setup_all();
+        run_all(1, 1'b1);
+      end
 
+      "six_ratio_new": begin
+        setup_all();
+        run_all(1, 1'b1);
+      end
+
+      // the arbiter grants the stuck block, which never sees it
+      "six_gnt_low": begin
+        gnt_stuck_low[stuck] = 1'b1;
+        expect_out[stuck]    = OUT_START_WDOG;
+        setup_all();
+        run_all(1, 1'b1);
+      end
+
+      // the request sticks high once raised, so the grant never falls by
+      // itself and the block waits in RELEASE until its run watchdog expires
+      "six_req_high": begin
+        req_stuck_armed[stuck] = 1'b1;
+        expect_out[stuck]      = OUT_RUN_WDOG;
+        setup_all();
+        run_all(1, 1'b1);
+      end
+
+      default: $fatal(1, "tb_six has no test %s", test_name);
+    endcase
+
+    $display("RESULT: %s: %0d cycles simulated", test_name, cycle);
     if (tb_errors != 0) begin
-      $fatal(1, "FAIL six: %0d errors", tb_errors);
+      $fatal(1, "FAIL %s: %0d errors", test_name, tb_errors);
     end
-    $display("PASS six");
+    $display("PASS %s", test_name);
     $finish;
   end
 

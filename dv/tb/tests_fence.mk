@@ -24,14 +24,22 @@ $(TB_OUT)/tb_files.f: $(TB_DIR)/tests_fence.mk
 # ============================================================================
 #   make -f dv/tb/tb.mk six
 #   make -f dv/tb/tb.mk six TB_SIM=team
+#   make -f dv/tb/tb.mk six-gnt_low TB_SIM=team
 SIX_CASE     := keyon_n2
+SIX_TESTS    := six_share six_ratio_old six_ratio_new six_gnt_low six_req_high
 SIX_RTL_SRCS := $(shell sed -e 's/\#.*//' $(TB_RTL_F))
 SIX_ARB_SRCS := $(filter-out $(SIX_RTL_SRCS),$(shell sed -e 's/\#.*//' rtl/nsn_pwr_arb.f))
 SIX_SRCS     := $(addprefix $(TB_DIR)/,tb_pkg.sv tb_apb_bfm.sv tb_otp_bfm.sv tb_six.sv)
 SIX_VL_BIN   := $(TB_OUT)/vl_six/Vtb_six
-SIX_RUN_DIR   = $(TB_OUT)/run/$(TB_SIM)/six
-SIX_PLUSARGS  = +OTP0=$(TB_OUT)/$(SIX_CASE)/otp.hex +EXP0=$(TB_OUT)/$(SIX_CASE)/expected.hex \
-                $(TB_EXTRA)
+SIX_RUN_DIR   = $(TB_OUT)/run/$(TB_SIM)/$(TEST)
+SIX_EXPECTED := $(TB_OUT)/$(SIX_CASE)/expected.hex
+SIX_IMAGE    := $(if $(filter team,$(TB_SIM)),$(TB_OUT)/six_files.f,$(SIX_VL_BIN))
+
+# The scaled watchdog limits assume the model's sequencer cycles of the case
+six_run_cycles = $$($(PYTHON) -c 'import json, sys; print(json.load(open(sys.argv[1]))["cycles"]["sequencer"])' \
+                   $(TB_OUT)/$(SIX_CASE)/expected.json)
+SIX_PLUSARGS  = +TEST=$(TEST) +OTP0=$(TB_OUT)/$(SIX_CASE)/otp.hex +EXP0=$(SIX_EXPECTED) \
+                +RUN_CYCLES=$(six_run_cycles) $(TB_EXTRA)
 
 $(SIX_VL_BIN): $(SIX_RTL_SRCS) $(SIX_ARB_SRCS) $(TB_CUT_SRCS) $(SIX_SRCS)
 	mkdir -p $(TB_OUT)
@@ -46,14 +54,24 @@ $(TB_OUT)/six_files.f: $(TB_RTL_F) rtl/nsn_pwr_arb.f $(TB_DIR)/tests_fence.mk
 	  for f in $(SIX_ARB_SRCS) $(TB_CUT_SRCS) $(SIX_SRCS); do echo $$f; done; } \
 	  | grep -v '^ *$$' > $@
 
-.PHONY: six
-six: $(TB_OUT)/$(SIX_CASE)/expected.hex $(if $(filter team,$(TB_SIM)),$(TB_OUT)/six_files.f,$(SIX_VL_BIN))
+.PHONY: six six-test $(patsubst six_%,six-%,$(SIX_TESTS))
+
+# One scenario, chosen with TEST
+six-test: $(SIX_EXPECTED) $(SIX_IMAGE)
+	@test -n "$(filter $(TEST),$(SIX_TESTS))" || { echo "TEST is not one of $(SIX_TESTS)"; exit 1; }
 	mkdir -p $(SIX_RUN_DIR)
 ifeq ($(TB_SIM),team)
-	$(TB_DIR)/run_test.sh six $(SIX_RUN_DIR)/sim.log -- $(TEAM_SIM_SIX_RUN) $(SIX_PLUSARGS)
+	$(TB_DIR)/run_test.sh $(TEST) $(SIX_RUN_DIR)/sim.log -- $(TEAM_SIM_SIX_RUN) $(SIX_PLUSARGS)
 else
-	$(TB_DIR)/run_test.sh six $(SIX_RUN_DIR)/sim.log -- \
+	$(TB_DIR)/run_test.sh $(TEST) $(SIX_RUN_DIR)/sim.log -- \
 	  $(SIX_VL_BIN) +verilator+seed+$(TB_SEED) $(SIX_PLUSARGS)
 endif
+
+$(patsubst six_%,six-%,$(SIX_TESTS)): six-%:
+	@$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk six-test TEST=six_$*
+
+# Every scenario, one after the other, after one build of the image
+six: $(SIX_EXPECTED) $(SIX_IMAGE)
+	$(call tb_suite,$(SIX_TESTS),six-test,,$(TB_SIM))
 
 .DEFAULT_GOAL := $(fence_default_goal)
