@@ -100,6 +100,44 @@ comp_*, mask_*          compression entry, solved cubes at the chain inputs,
                         mask record
 ======================= =====================================================
 
+The six-instance testbench ``tb_six`` runs six blocks on one token
+arbiter, each with its own fixture CUT, OTP and APB models, on the
+keyon_n2 case. A full key-on run is too long for six runs in a row, so
+START_WDOG and RUN_WDOG are written over APB and the arbiter's GRANT_LIMIT
+is set with the ratio of the reset values to the run length: the model's
+5,311 sequencer cycles of keyon_n2 against 8,787,457 for the key-on run.
+The release time is taken at its floor of 64 cycles. ``make six`` runs the
+scenarios below one after the other and ``make six-<name>`` runs one, with
+``<name>`` the part after ``six_``.
+
+=============== =============================================================
+Scenario        Checks
+=============== =============================================================
+six_share       Every block passes with the model's signatures, taking the
+                token in turn. In a second run one block's OTP never
+                answers, and only that block fails, with START_WDOG.
+six_ratio_old   Start limit at the old ratio (4,000,000 to the key-on run):
+                the first holder passes and the five others end with
+                START_WDOG before any grant.
+six_ratio_new   Start limit at the new ratio (50,000,000 to the key-on run):
+                all six pass.
+six_gnt_low     Grant input of block 0 tied low: block 0 ends with
+                START_WDOG and never enters test mode, the arbiter revokes
+                its grant after GRANT_LIMIT cycles and the other five pass.
+six_req_high    Request of block 2 held high from its first rise: block 2
+                ends with RUN_WDOG after every pattern, the arbiter revokes
+                its grant after GRANT_LIMIT cycles and the other five pass.
+=============== =============================================================
+
+In every scenario the testbench also checks the arbiter against section
+8.6 of the specification: one grant at a time with an all-low cycle
+between grants, no grant longer than GRANT_LIMIT, a revoked grant exactly
+GRANT_LIMIT cycles long, no second grant in one high period of a request,
+the longest wait for a grant, and requester 0 first after reset. Each
+verdict must come within START_WDOG + RUN_WDOG + part_rst_cycles + 64
+cycles of the start, no shift pulse may come without the grant, and no two
+blocks may shift at once.
+
 4 Proofs
 ========
 
