@@ -127,13 +127,19 @@ six_gnt_low     Grant input of block 0 tied low: block 0 ends with
 six_req_high    Request of block 2 held high from its first rise: block 2
                 ends with RUN_WDOG after every pattern, the arbiter revokes
                 its grant after GRANT_LIMIT cycles and the other five pass.
+six_req_pwrup   Request line of block 3 high from power-up: the arbiter
+                grants it before the block asks, the block never takes that
+                grant and ends with START_WDOG, the grant is revoked after
+                GRANT_LIMIT cycles, block 4 is granted next and the other
+                five pass.
 =============== =============================================================
 
 In every scenario the testbench also checks the arbiter against section
 8.6 of the specification: one grant at a time with an all-low cycle
 between grants, no grant longer than GRANT_LIMIT, a revoked grant exactly
 GRANT_LIMIT cycles long, no second grant in one high period of a request,
-the longest wait for a grant, and requester 0 first after reset. Each
+the longest wait for a grant, requester 0 first after reset, and no
+request raised while the block's grant is high. Each
 verdict must come within START_WDOG + RUN_WDOG + part_rst_cycles + 64
 cycles of the start, no shift pulse may come without the grant, and no two
 blocks may shift at once.

@@ -124,6 +124,7 @@ module tb_six;
   bit otp_silent[NUM_BLOCKS];
   bit gnt_stuck_low[NUM_BLOCKS];
   bit req_stuck_armed[NUM_BLOCKS];  // request sticks high at its next rise
+  bit req_stuck_pwrup[NUM_BLOCKS];  // request high from power-up
 
   function automatic void fail(input string message);
     tb_error($sformatf("%s: %s", test_name, message));
@@ -204,7 +205,7 @@ module tb_six;
       if (req_stuck_armed[k]) req_stuck = 1'b1;
     end
 
-    assign arb_req[k] = blk_req[k] | req_stuck;
+    assign arb_req[k] = blk_req[k] | req_stuck | req_stuck_pwrup[k];
     assign blk_gnt[k] = arb_gnt[k] & !gnt_stuck_low[k];
 
     nsn_top u_dut (
@@ -519,6 +520,7 @@ module tb_six;
   longint unsigned gnt_length[NUM_BLOCKS];
   longint unsigned req_high_length[NUM_BLOCKS];
   longint unsigned wait_length[NUM_BLOCKS];
+  longint unsigned blk_gnt_length[NUM_BLOCKS];
   bit granted_in_period[NUM_BLOCKS];
   bit revoked[NUM_BLOCKS];
   bit wait_reported[NUM_BLOCKS];
@@ -600,10 +602,19 @@ module tb_six;
         end
       end
 
-      if (blk_req[k] === 1'b1 && blk_req_q[k] !== 1'b1 && !req_rise_seen[k]) begin
-        req_rise_seen[k]  = 1'b1;
-        req_rise_cycle[k] = cycle;
+      // A block asks only while it sees its grant low, through its own
+      // synchronizer
+      if (blk_req[k] === 1'b1 && blk_req_q[k] !== 1'b1) begin
+        if (blk_gnt_length[k] > SYNC_CYCLES + 1) begin
+          fail($sformatf("block %0d raised its request at cycle %0d with its grant high", k,
+                         cycle));
+        end
+        if (!req_rise_seen[k]) begin
+          req_rise_seen[k]  = 1'b1;
+          req_rise_cycle[k] = cycle;
+        end
       end
+      blk_gnt_length[k] = (blk_gnt[k] === 1'b1) ? blk_gnt_length[k] + 1 : 0;
       if (blk_gnt[k] === 1'b1 && blk_gnt_q[k] !== 1'b1) begin
         blk_grant_count[k]++;
         blk_grant_cycle[k] = cycle;
@@ -701,7 +712,7 @@ module tb_six;
     expect_revokes = 0;
     for (int k = 0; k < NUM_BLOCKS; k++) begin
       name = $sformatf("run %0d block %0d", index, k);
-      if (gnt_stuck_low[k] || req_stuck_armed[k]) expect_revokes++;
+      if (gnt_stuck_low[k] || req_stuck_armed[k] || req_stuck_pwrup[k]) expect_revokes++;
       expect_arb = (expect_out[k] != OUT_START_WDOG || gnt_stuck_low[k]) ? 1 : 0;
       expect_blk = (expect_out[k] != OUT_START_WDOG) ? 1 : 0;
       expect_eq({name, " grants at the arbiter"}, 64'(arb_grant_count[k]), 64'(expect_arb));
@@ -761,6 +772,7 @@ module tb_six;
     if (test_name == "six_ratio_old") start_wdog = START_WDOG_OLD;
     if (test_name == "six_share") stuck = 2;
     if (test_name == "six_req_high") stuck = 2;
+    if (test_name == "six_req_pwrup") stuck = 3;
     if ($value$plusargs("SIX_STUCK=%d", value)) stuck = value;
     if ($value$plusargs("SIX_START_WDOG=%d", value)) start_wdog = value;
     if ($value$plusargs("SIX_RUN_WDOG=%d", value)) run_wdog = value;
@@ -779,8 +791,10 @@ module tb_six;
       otp_silent[k]      = 1'b0;
       gnt_stuck_low[k]   = 1'b0;
       req_stuck_armed[k] = 1'b0;
+      req_stuck_pwrup[k] = 1'b0;
       expect_out[k]      = OUT_PASS;
     end
+    if (test_name == "six_req_pwrup") req_stuck_pwrup[stuck] = 1'b1;
     $display("TEST: %s, %0d blocks, block %0d stuck, START_WDOG %0d, RUN_WDOG %0d, GRANT_LIMIT %0d",
              test_name, NUM_BLOCKS, stuck, start_wdog, run_wdog, GRANT_LIMIT);
     $display("TEST: limits scaled by %0d / %0d, START_WDOG %0.2f runs (old ratio %0.2f)",
@@ -837,6 +851,20 @@ module tb_six;
         expect_out[stuck]      = OUT_RUN_WDOG;
         setup_all();
         run_all(1, 1'b1);
+      end
+
+      // the arbiter grants the stuck line at reset, before the block asks;
+      // the block never takes that grant, the grant is revoked and the line
+      // is then skipped for good, so the block ends by its start watchdog.
+      // The search starts after the revoked line, not at requester 0.
+      "six_req_pwrup": begin
+        expect_out[stuck] = OUT_START_WDOG;
+        setup_all();
+        run_all(1, 1'b0);
+        if (grant_order.size() > 0) begin
+          expect_eq("first holder after the revoke", 64'(grant_order[0]),
+                    64'((stuck + 1) % NUM_BLOCKS));
+        end
       end
 
       default: $fatal(1, "tb_six has no test %s", test_name);

@@ -26,7 +26,7 @@ $(TB_OUT)/tb_files.f: $(TB_DIR)/tests_fence.mk
 #   make -f dv/tb/tb.mk six TB_SIM=team
 #   make -f dv/tb/tb.mk six-gnt_low TB_SIM=team
 SIX_CASE     := keyon_n2
-SIX_TESTS    := six_share six_ratio_old six_ratio_new six_gnt_low six_req_high
+SIX_TESTS    := six_share six_ratio_old six_ratio_new six_gnt_low six_req_high six_req_pwrup
 SIX_RTL_SRCS := $(shell sed -e 's/\#.*//' $(TB_RTL_F))
 SIX_ARB_SRCS := $(filter-out $(SIX_RTL_SRCS),$(shell sed -e 's/\#.*//' rtl/nsn_pwr_arb.f))
 SIX_SRCS     := $(addprefix $(TB_DIR)/,tb_pkg.sv tb_apb_bfm.sv tb_otp_bfm.sv tb_six.sv)
