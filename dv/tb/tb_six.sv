@@ -114,7 +114,7 @@ module tb_six;
   bit req_rise_seen[NUM_BLOCKS];
   bit test_mode_seen[NUM_BLOCKS];
   int unsigned grant_order[$];
-  int unsigned revoke_count = 0;
+  int unsigned revokes[NUM_BLOCKS];
   int unsigned two_holders = 0;
   bit setup_req[NUM_BLOCKS];
   bit check_req[NUM_BLOCKS];
@@ -521,6 +521,8 @@ module tb_six;
   longint unsigned req_high_length[NUM_BLOCKS];
   longint unsigned wait_length[NUM_BLOCKS];
   longint unsigned blk_gnt_length[NUM_BLOCKS];
+  longint unsigned req_after_grant[NUM_BLOCKS];  // request high since the grant
+  bit req_tracked[NUM_BLOCKS];
   bit granted_in_period[NUM_BLOCKS];
   bit revoked[NUM_BLOCKS];
   bit wait_reported[NUM_BLOCKS];
@@ -547,7 +549,9 @@ module tb_six;
         if (arb_gnt[k] === 1'b1 && arb_gnt_q[k] !== 1'b1) begin
           arb_grant_count[k]++;
           grant_order.push_back(k);
-          gnt_length[k] = 0;
+          gnt_length[k]      = 0;
+          req_after_grant[k] = 0;
+          req_tracked[k]     = 1'b1;
           if (arb_gnt_q != '0) begin
             fail($sformatf("grant to block %0d at cycle %0d with no all-low cycle after grants %b",
                            k, cycle, arb_gnt_q));
@@ -570,7 +574,7 @@ module tb_six;
 
         // grant dropped, revoked when the request had not fallen
         if (arb_gnt[k] !== 1'b1 && arb_gnt_q[k] === 1'b1 && req_high_length[k] > SYNC_CYCLES) begin
-          revoke_count++;
+          revokes[k]++;
           revoked[k] = 1'b1;
           $display("RESULT: block %0d grant revoked at cycle %0d after %0d cycles", k, cycle,
                    gnt_length[k]);
@@ -583,8 +587,10 @@ module tb_six;
         // request
         if (arb_req[k] === 1'b1) begin
           req_high_length[k]++;
+          if (req_tracked[k]) req_after_grant[k]++;
         end else begin
           req_high_length[k]   = 0;
+          req_tracked[k]       = 1'b0;
           granted_in_period[k] = 1'b0;
           revoked[k]           = 1'b0;
         end
@@ -669,7 +675,6 @@ module tb_six;
     longint unsigned last;
     longint unsigned limit;
     longint unsigned first_rise;
-    int unsigned     expect_revokes;
     int unsigned     expect_arb;
     int unsigned     expect_blk;
     int              first_block;
@@ -678,13 +683,13 @@ module tb_six;
 
     run_index = index;
     grant_order.delete();
-    revoke_count = 0;
     for (int k = 0; k < NUM_BLOCKS; k++) begin
       done_seen[k]       = 1'b0;
       req_rise_seen[k]   = 1'b0;
       test_mode_seen[k]  = 1'b0;
       blk_grant_count[k] = 0;
       arb_grant_count[k] = 0;
+      revokes[k]         = 0;
     end
     limit = verdict_bound() + 1000;
 
@@ -709,10 +714,18 @@ module tb_six;
 
     // grants seen at the arbiter and at the block, verdict times
     last = 0;
-    expect_revokes = 0;
     for (int k = 0; k < NUM_BLOCKS; k++) begin
       name = $sformatf("run %0d block %0d", index, k);
-      if (gnt_stuck_low[k] || req_stuck_armed[k] || req_stuck_pwrup[k]) expect_revokes++;
+      // A working run is never revoked. The stuck block is revoked when its
+      // request stays high for GRANT_LIMIT cycles after the grant; within
+      // the synchronizer's reach of that either outcome is allowed.
+      if (!(gnt_stuck_low[k] || req_stuck_armed[k] || req_stuck_pwrup[k])) begin
+        expect_eq({name, " revokes"}, 64'(revokes[k]), 64'(0));
+      end else if (req_after_grant[k] > GRANT_LIMIT + SYNC_CYCLES) begin
+        expect_eq({name, " revokes"}, 64'(revokes[k]), 64'(1));
+      end else if (req_after_grant[k] + SYNC_CYCLES + 1 < GRANT_LIMIT) begin
+        expect_eq({name, " revokes"}, 64'(revokes[k]), 64'(0));
+      end
       expect_arb = (expect_out[k] != OUT_START_WDOG || gnt_stuck_low[k]) ? 1 : 0;
       expect_blk = (expect_out[k] != OUT_START_WDOG) ? 1 : 0;
       expect_eq({name, " grants at the arbiter"}, 64'(arb_grant_count[k]), 64'(expect_arb));
@@ -732,7 +745,6 @@ module tb_six;
                  blk_grant_cycle[k] - start_cycle, start_wdog);
       end
     end
-    expect_eq($sformatf("run %0d revokes", index), 64'(revoke_count), 64'(expect_revokes));
 
     // After reset the search starts at requester 0
     if (first_after_reset && grant_order.size() > 0) begin
