@@ -781,6 +781,9 @@ module tb_six;
       $fatal(1, "EXPECT: the case runs %0d sequencer cycles, the scaled limits assume %0d",
              case_run, CASE_RUN_CYCLES);
     end
+    if (START_WDOG_NEW < 5 * (RUN_WDOG_SCALED + RELEASE_SCALED)) begin
+      $fatal(1, "EXPECT: scaled START_WDOG %0d breaks the start rule", START_WDOG_NEW);
+    end
     if (test_name == "six_ratio_old") start_wdog = START_WDOG_OLD;
     if (test_name == "six_share") stuck = 2;
     if (test_name == "six_req_high") stuck = 2;
@@ -789,6 +792,9 @@ module tb_six;
     if ($value$plusargs("SIX_START_WDOG=%d", value)) start_wdog = value;
     if ($value$plusargs("SIX_RUN_WDOG=%d", value)) run_wdog = value;
     if ($value$plusargs("MAX_CYCLES=%d", limit)) max_cycles = limit;
+    if (run_wdog > RUN_WDOG_SCALED) begin
+      $fatal(1, "EXPECT: RUN_WDOG %0d above the scaled reset value %0d", run_wdog, RUN_WDOG_SCALED);
+    end
     for (int n = 0; n < EXP_WORDS; n++) exp_words[n] = 'x;
     $readmemh(exp_path, exp_words);
     for (int n = 0; n <= EXP_CHECK; n++) begin
