@@ -43,7 +43,7 @@ localparam int unsigned TAP_IRQ_LOCKOUT = 2;
 localparam int unsigned TAP_CTRL_COMP_ENTER = 3;
 localparam int unsigned TAP_CTRL_COMP_EXIT = 4;
 localparam logic [1:0] TAP_SOURCE_TAP = 2'd3;
-localparam logic [31:0] TAP_START_WDOG_RST = 32'd4_000_000;
+localparam logic [31:0] TAP_START_WDOG_RST = 32'd50_000_000;
 
 // ============================================================================
 // Shared service process
