@@ -622,9 +622,10 @@ instance ends well before GRANT_LIMIT, since a run of the requirement takes
 about 8.8 million cycles.
 
 The rules hold for the registers as well. Software that lowers RUN_WDOG or
-START_WDOG must keep their ratio, and RUN_WDOG must not be set above
-RUN_WDOG_RST: the arbiter revokes a grant at GRANT_LIMIT, and the key-on
-manager does not stop its run when the grant falls.
+START_WDOG must keep their ratio. A write of RUN_WDOG above RUN_WDOG_RST
+stores RUN_WDOG_RST, because a longer run would outlast the arbiter's
+GRANT_LIMIT and the key-on manager does not stop its run when the grant
+falls.
 
 8.6 Token arbiter
 -----------------
@@ -817,7 +818,8 @@ Offset Name            Access Fields
 0x020  START_WDOG      RW     start watchdog limit, reset 32'd50_000_000
                               (START_WDOG_RST)
 0x024  RUN_WDOG        RW     run watchdog limit, reset 32'd9_500_000
-                              (RUN_WDOG_RST)
+                              (RUN_WDOG_RST), a larger write stores
+                              RUN_WDOG_RST
 0x040  MARKER          RO     32'h4E53_4E31
 0x044  CFG1 .. CFG15   RW     0x040 + 4n, configuration word n
 0x080  SEED_LO         RW     initial seed of a register run, bits 31:0

@@ -145,6 +145,13 @@ module nsn_acc
     end
   endfunction
 
+  // A run limit above its reset value would outlast the token arbiter's
+  // grant limit, which is sized from RUN_WDOG_RST, so larger writes take
+  // the reset value.
+  function automatic logic [WDOG_W-1:0] run_wdog_limit(input logic [WDOG_W-1:0] value);
+    run_wdog_limit = (value > RUN_WDOG_RST) ? RUN_WDOG_RST : value;
+  endfunction
+
   // ==========================================================================
   // APB access phases
   // ==========================================================================
@@ -395,7 +402,7 @@ module nsn_acc
     end else if (wr_ok) begin
       unique case (addr)
         ADDR_START_WDOG: start_wdog_r <= merge_bytes(start_wdog_r, wdata, strb);
-        ADDR_RUN_WDOG:   run_wdog_r <= merge_bytes(run_wdog_r, wdata, strb);
+        ADDR_RUN_WDOG:   run_wdog_r <= run_wdog_limit(merge_bytes(run_wdog_r, wdata, strb));
         ADDR_SEED_LO:    seed_r[31:0] <= merge_bytes(seed_r[31:0], wdata, strb);
         ADDR_SEED_HI:    seed_r[63:32] <= merge_bytes(seed_r[63:32], wdata, strb);
         ADDR_GOLDEN_LO:  golden_r[31:0] <= merge_bytes(golden_r[31:0], wdata, strb);

@@ -457,6 +457,7 @@ module tb_nsn_acc;
         16: begin
           write_ok(NSN_RUN_WDOG_OFFSET, data, strb);
           run_wdog_model = strobe_merge(run_wdog_model, data, strb);
+          if (run_wdog_model > RUN_WDOG_RST) run_wdog_model = RUN_WDOG_RST;
         end
         17: begin
           write_ok(NSN_SEED_LO_OFFSET, data, strb);
