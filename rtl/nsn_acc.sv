@@ -7,7 +7,7 @@ module nsn_acc
   import nsn_acc_pkg::*;
 #(
     parameter logic [      31:0] IDCODE         = 32'h1A5B_1001,
-    parameter logic [WDOG_W-1:0] START_WDOG_RST = 32'd4_000_000,
+    parameter logic [WDOG_W-1:0] START_WDOG_RST = 32'd50_000_000,
     parameter logic [WDOG_W-1:0] RUN_WDOG_RST   = 32'd9_500_000
 ) (
     input  logic                        i_clk,
@@ -143,6 +143,13 @@ module nsn_acc
     for (int b = 0; b < 4; b++) begin
       merge_bytes[8*b+:8] = strobe[b] ? new_value[8*b+:8] : old_value[8*b+:8];
     end
+  endfunction
+
+  // A run limit above its reset value would outlast the token arbiter's
+  // grant limit, which is sized from RUN_WDOG_RST, so larger writes take
+  // the reset value.
+  function automatic logic [WDOG_W-1:0] run_wdog_limit(input logic [WDOG_W-1:0] value);
+    run_wdog_limit = (value > RUN_WDOG_RST) ? RUN_WDOG_RST : value;
   endfunction
 
   // ==========================================================================
@@ -395,7 +402,7 @@ module nsn_acc
     end else if (wr_ok) begin
       unique case (addr)
         ADDR_START_WDOG: start_wdog_r <= merge_bytes(start_wdog_r, wdata, strb);
-        ADDR_RUN_WDOG:   run_wdog_r <= merge_bytes(run_wdog_r, wdata, strb);
+        ADDR_RUN_WDOG:   run_wdog_r <= run_wdog_limit(merge_bytes(run_wdog_r, wdata, strb));
         ADDR_SEED_LO:    seed_r[31:0] <= merge_bytes(seed_r[31:0], wdata, strb);
         ADDR_SEED_HI:    seed_r[63:32] <= merge_bytes(seed_r[63:32], wdata, strb);
         ADDR_GOLDEN_LO:  golden_r[31:0] <= merge_bytes(golden_r[31:0], wdata, strb);
