@@ -598,7 +598,9 @@ The start watchdog counts from the start event to the grant and expires at
 START_WDOG cycles. The run watchdog counts from the grant to o_done and
 expires at RUN_WDOG cycles. An expiry aborts the sequencer, which finishes
 capture pulses already started. A verdict is always given within
-START_WDOG + RUN_WDOG + part_rst_cycles + 64 cycles of the start event.
+START_WDOG + RUN_WDOG + part_rst_cycles + 64 cycles of the start event,
+where part_rst_cycles is the largest value in force during the run (0
+taken as 1).
 
 The six instances of a chip share one token, so an instance may wait for
 five runs of the others before its grant. The start limit must therefore

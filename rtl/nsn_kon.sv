@@ -798,9 +798,12 @@ module nsn_kon
   // Verdict bound: o_done rises within START_WDOG + RUN_WDOG +
   // part_rst_cycles + 64 cycles of the accepted start. The start phase ends
   // by START_WDOG, the run phase by RUN_WDOG after the grant, a forced end
-  // adds at most GRACE_CYCLES and the hold adds part_rst_cycles.
+  // adds at most GRACE_CYCLES and the hold adds part_rst_cycles. The hold
+  // term is the largest value in force during the run, because a descriptor
+  // that arrives after an early end can still change it.
   logic [WDOG_W+1:0] run_age_r;
   logic [WDOG_W+1:0] run_bound_r;
+  logic [WDOG_W+1:0] run_hold_r;
   logic [WDOG_W+1:0] hold_bound;
 
   assign hold_bound = (WDOG_W + 2)'(i_cfg.part_rst_cycles) + (WDOG_W + 2)'(64);
@@ -809,17 +812,22 @@ module nsn_kon
     if (!i_rst_n) begin
       run_age_r   <= '0;
       run_bound_r <= '0;
+      run_hold_r  <= '0;
     end else if (start_accept) begin
       run_age_r   <= '0;
       run_bound_r <= (WDOG_W + 2)'(i_start_wdog) + (WDOG_W + 2)'(i_run_wdog);
+      run_hold_r  <= hold_bound;
     end else if (busy_r) begin
       run_age_r <= run_age_r + (WDOG_W + 2)'(1);
+      if (hold_bound > run_hold_r) begin
+        run_hold_r <= hold_bound;
+      end
     end
   end
 
   a_verdict_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    busy_r |-> run_age_r <= run_bound_r + hold_bound);
+    busy_r |-> run_age_r <= run_bound_r + run_hold_r);
 
   // dual rail
   a_rails_differ :
