@@ -7,13 +7,18 @@
 Usage: cube_solver.py [--cubes N] [--fraction F] [--shift-len L|auto]
                       [--mask-en] [--init-adv A] [--min-rate PCT] [--seed S]
 
-A cube is a list of care bits (channel, shift edge, value). The stimulus of
-shift edge k on channel c is the phase-shifter output of the ring state
-after pre_steps + k ring steps of the pattern, the ring starting cleared.
-Every ring step injects the eight tester inputs of its own step, so each
-channel bit is a GF(2) linear form of the 8 x comp_steps tester variables.
-The solver builds these forms, solves the care bits with galois and checks
+A cube is a list of care bits (channel, shift edge, value). The first
+initialization advance of a pattern leaves the ring holding its injected
+word alone, so the stimulus of shift edge k on channel c is the
+phase-shifter output of the ring after I + k steps from a cleared ring,
+each step injecting its own eight tester inputs. Every channel bit is then
+a GF(2) linear form of the 8 x (I + L) tester variables of the pattern. The
+solver builds these forms, solves the care bits with galois and checks
 every solution on the reference model's compression stimulus.
+
+With the mask code on, only the code bits the decoder reads are fixed:
+code[15:14] on the first initialization word and code[6:0] of the next
+window on the last stimulus word, which reaches no stimulus.
 """
 
 import argparse
@@ -28,7 +33,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
-from nsn_model import (MASK_CODE_STEPS, NUM_CHAINS, REPO_ROOT,  # noqa: E402
+from nsn_model import (NUM_CHAINS, REPO_ROOT,  # noqa: E402
                        TESTER_W, Config, RunSpec, Taps,
                        generate_stimulus, ring_rows)
 
@@ -46,12 +51,16 @@ def variable(step, bit):
     return TESTER_W * step + bit
 
 
-def code_variables(code):
-    """Fixed tester variables that give a mask code; bits 13:7 stay free."""
-    fixed = {}
-    for bit in list(range(7)) + [14, 15]:
-        step, lane = divmod(bit, TESTER_W)
-        fixed[variable(step, lane)] = (code >> bit) & 1
+def code_variables(cfg, first_word, last_word):
+    """Fixed tester variables of a pattern under the mask code.
+
+    first_word carries code[15:8] of the window before the pattern and
+    last_word code[7:0] of the window after it; bits 13:7 stay free.
+    """
+    last = cfg.comp_steps - 1
+    fixed = {variable(0, lane): (first_word >> lane) & 1 for lane in (6, 7)}
+    for lane in range(7):
+        fixed[variable(last, lane)] = (last_word >> lane) & 1
     return fixed
 
 
@@ -188,7 +197,9 @@ def measure_part(taps, cfg, indices, fraction, seed, log=print):
     for n in indices:
         rng = random.Random(f"{seed}:{n}")
         cube = random_cube(rng, cfg, count)
-        fixed = code_variables(rng.getrandbits(16)) if cfg.code_steps else None
+        fixed = None
+        if cfg.mask_code:
+            fixed = code_variables(cfg, rng.getrandbits(8), rng.getrandbits(8))
         tester = cmap.solve(cube, fixed, rng)
         if tester is None:
             continue
@@ -264,7 +275,7 @@ def main(argv=None):
     figures["required"] = args.min_rate
     ok = figures["rate"] >= args.min_rate and figures["wrong"] == 0
     figures["result"] = "pass" if ok else "fail"
-    print(f"encode L={figures['shift_len']} pre_steps={figures['pre_steps']}"
+    print(f"encode L={figures['shift_len']} I={figures['pre_steps']}"
           f"{' mask code' if args.mask_en else ''}: {figures['variables']} variables, "
           f"{figures['shift_variables']} in the shift, {figures['care_bits']} care bits "
           f"per cube, {figures['solved']} of {figures['cubes']} cubes encoded "

@@ -29,8 +29,6 @@ MASK32  = (1 << 32) - 1
 MASK64  = (1 << 64) - 1
 MASK128 = (1 << 128) - 1
 
-MASK_CODE_STEPS = 2
-
 DIVIDE      = {0: 2, 1: 4, 2: 8, 3: 2}
 BUDGET_PCT  = {0: 50.0, 1: 25.0, 2: 12.5, 3: 50.0}
 GROUP_CAP   = {0: 16, 1: 8, 2: 4, 3: 16}
@@ -348,17 +346,22 @@ class Config:
         return self.pat_count // self.ckpt_interval
 
     @property
-    def init_advances(self):
-        return self.comp_init_adv if self.comp_init_adv else 8
+    def mask_code(self):
+        return bool(self.comp_mode and self.comp_mask_en)
 
     @property
-    def code_steps(self):
-        return MASK_CODE_STEPS if self.comp_mode and self.comp_mask_en else 0
+    def init_advances(self):
+        count = self.comp_init_adv if self.comp_init_adv else 8
+        # the code's kind bits ride on the first word, which one advance
+        # would leave unread by the next load
+        if count == 1 and self.mask_code:
+            count = 2
+        return count
 
     @property
     def pre_steps(self):
-        """Ring steps of a compression pattern before its first stimulus advance."""
-        return self.code_steps + self.init_advances if self.comp_mode else 0
+        """Initialization advances of a compression pattern."""
+        return self.init_advances if self.comp_mode else 0
 
     @property
     def comp_steps(self):
@@ -448,13 +451,27 @@ class Config:
 # Cycle budget
 # =============================================================================
 
-def window_cycles(cfg):
-    """Capture window, pulse cycle of the last shift edge to the next one."""
+def capture_end(cfg):
+    """Last cycle of the capture sequence, counted from the last shift edge."""
     pre = max(cfg.pre_settle, 1)
     post = max(cfg.post_settle, 1)
     pulsing = [PULSE_COUNT[m & 3] for m in cfg.pulse_mode if PULSE_COUNT[m & 3]]
     pulse_cycles = sum(pulsing) + cfg.gap * max(len(pulsing) - 1, 0)
-    return 2 + pre + pulse_cycles + post + 1
+    return 1 + pre + pulse_cycles + post
+
+
+def window_cycles(cfg):
+    """Capture window, pulse cycle of the last shift edge to the next one."""
+    if cfg.comp_mode:
+        return comp_window_cycles(cfg)
+    return capture_end(cfg) + 2
+
+
+def comp_window_cycles(cfg, divide=None):
+    """Compression window: the load advance in the first free slot 1 + kN, k >= I."""
+    n = divide or cfg.divide
+    slots = max(cfg.init_advances, -(-capture_end(cfg) // n))
+    return (slots + 1) * n
 
 
 def edge_divide(cfg, edge):
@@ -557,28 +574,31 @@ def generate_stimulus(spec, taps):
         tester = spec.tester_in or (lambda phase, index: 0)
 
     prpg.load(spec.seed)
+    last_word = 0
     for phase in range(P + 1):
         if phase in reseeds:
             prpg.load(reseeds[phase])
         index = 0
-        code = None
         if tester:
-            # cleared ring, mask-code steps, initialization steps
+            # first initialization advance, ring cleared to the injected word
+            first_word = tester(phase, 0) & 0xFF
             prpg.r = 0
-            code = 0
-            for step in range(cfg.pre_steps):
-                value = tester(phase, index) & 0xFF
-                if step < cfg.code_steps:
-                    code |= value << (8 * step)
-                prpg.ring_advance(value)
-                index += 1
-        mask_codes.append(code if cfg.code_steps else None)
+            prpg.ring_advance(first_word)
+            for index in range(1, cfg.pre_steps):
+                prpg.ring_advance(tester(phase, index) & 0xFF)
+            index = cfg.pre_steps
+            mask_codes.append(last_word | (first_word << 8) if cfg.mask_code else None)
+        else:
+            mask_codes.append(None)
         ring_at_load.append(prpg.r)
         row = toggles[phase]
         for k in range(L):
-            row[k] = prpg.advance(tester(phase, index) if tester else 0)
+            word = tester(phase, index) & 0xFF if tester else 0
+            row[k] = prpg.advance(word)
             index += 1
             channel += prpg.ch.to_bytes(16, "little")
+        # the next clear discards the last stimulus word, which only feeds the code
+        last_word = word
 
     array = np.frombuffer(bytes(channel), dtype=np.uint8).reshape(P + 1, L, 16)
     return Stimulus(array, ring_at_load, toggles, mask_codes)
@@ -594,7 +614,7 @@ def mask_code_channels(code):
 def unload_mask(cfg, masks, stimulus, pattern):
     """Mask in force over the unload of a pattern."""
     mask = cfg.static_mask | mask_for(masks, pattern)
-    if cfg.code_steps and stimulus.mask_codes:
+    if cfg.mask_code and stimulus.mask_codes:
         mask |= mask_code_channels(stimulus.mask_codes[pattern + 1])
     return mask & MASK128
 

@@ -37,8 +37,8 @@ tester_so.hex  tester outputs per unload sample, "PATTERN SAMPLE VALUE
                XMASK" for the unload of each pattern (same condition);
                XMASK marks the outputs an unmasked X chain reaches
 tester_si.hex  compression mode only: the tester input byte of every ring
-               step, "PHASE STEP VALUE", mask-code and initialization
-               advances first
+               step, "PHASE STEP VALUE", the I initialization advances
+               first
 cubes.hex      care bits of the solved cubes, "PHASE EDGE CHANNEL VALUE"
 faults.hex     chains seen inverted and unknown per unload, "PATTERN FLIP
                XSEL" (128 bits each), with tester_so_good.hex, the tester
@@ -49,8 +49,9 @@ Compression cases take these keys besides the configuration:
 tester_in_seed  seed of the random tester inputs (default 1)
 tester_in       {phase: [bytes]}, the inputs of whole shift phases
 mask_codes      [{unload: p, code: c}], the mask code of the window before
-                shift phase p + 1, all 16 bits as given; a cube solved in
-                the same phase may change bits 13:7
+                shift phase p + 1, all 16 bits as given: bits 7:0 on the
+                last step of phase p, bits 15:8 on the first step of phase
+                p + 1; a cube solved in either phase may change bits 13:7
 cubes           [{phase: p, seed: s, fraction: f}], a random cube with care
                 bits f x 8 x L (default 0.4), solved into the phase's inputs
 faults          [{chain: c, kind: invert or x, unloads: [first, last]}],
@@ -266,12 +267,14 @@ def tester_inputs(case, cfg):
                              f"values, the phase has {steps} ring steps")
         table[to_int(phase)] = values
     for item in case.get("mask_codes", []) or []:
-        if not cfg.code_steps:
+        if not cfg.mask_code:
             raise ValueError("mask_codes need comp_mask_en")
-        phase = to_int(item["unload"]) + 1
+        unload = to_int(item["unload"])
+        if not 0 <= unload < cfg.pat_count:
+            raise ValueError(f"mask code of unload {unload} out of range")
         code = to_int(item["code"]) & 0xFFFF
-        table[phase, 0] = code & 0xFF
-        table[phase, 1] = code >> 8
+        table[unload, steps - 1] = code & 0xFF
+        table[unload + 1, 0] = code >> 8
     return table
 
 
@@ -290,8 +293,9 @@ def solve_cubes(case, cfg, taps, table):
                                                        cube_solver.CARE_FRACTION)))
         cube = cube_solver.random_cube(rng, cfg, count)
         fixed = None
-        if cfg.code_steps:
-            fixed = cube_solver.code_variables(int(table[phase, 0]) | (int(table[phase, 1]) << 8))
+        if cfg.mask_code:
+            fixed = cube_solver.code_variables(cfg, int(table[phase, 0]),
+                                               int(table[phase, -1]))
         tester = cmap.solve(cube, fixed, rng)
         if tester is None:
             raise SystemExit(f"error: the cube of phase {phase} has no solution")
@@ -483,7 +487,7 @@ def run_case(case, args, taps=None, cut=None, log=print):
             with open(out / "cubes.hex", "w") as f:
                 for phase, edge, channel, value in care_bits:
                     f.write(f"{phase:05x} {edge:03x} {channel:02x} {value:x}\n")
-        if cfg.code_steps:
+        if cfg.mask_code:
             expected["mask_codes"] = [f"{c:04x}" for c in result.stimulus.mask_codes]
         expected["misr_known"] = result.misr_known
     (out / "expected.json").write_text(json.dumps(expected, indent=1) + "\n")

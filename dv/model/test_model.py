@@ -705,62 +705,185 @@ def test_cases_with_fixture(taps, tmp_path):
 # Compression mode
 # =============================================================================
 
-def comp_schedule(cfg, taps, tester, seed=0x5555):
+def comp_schedule(cfg, taps, tester):
     """Compression stimulus and mask codes step by step from the definition."""
     ring = nm.Ring(taps.ring64_fb, taps.inj_stage, 64)
     psh = nm.ByteMap(nm.rows_to_columns(nm.psh_rows(taps), 64))
-    code_steps = 2 if cfg.comp_mask_en else 0
     init = cfg.comp_init_adv or 8
-    channel, codes = [], []
+    if init == 1 and cfg.comp_mask_en:
+        init = 2
+    steps = init + cfg.shift_len
+    channel, codes, loads = [], [], []
     for phase in range(cfg.pat_count + 1):
-        state = 0
-        code = 0
-        for step in range(code_steps + init):
-            value = tester(phase, step)
-            if step < code_steps:
-                code |= value << (8 * step)
-            state = ring.step(state, value)
-        codes.append(code if code_steps else None)
+        state = ring.inject_map[tester(phase, 0)]
+        for step in range(1, init):
+            state = ring.step(state, tester(phase, step))
+        low = tester(phase - 1, steps - 1) if phase else 0
+        codes.append(low | (tester(phase, 0) << 8) if cfg.comp_mask_en else None)
+        loads.append(state)
         rows = []
         for k in range(cfg.shift_len):
             # at 50 percent the channel register takes the shifter outright
             rows.append(psh(state))
-            state = ring.step(state, tester(phase, code_steps + init + k))
+            state = ring.step(state, tester(phase, init + k))
         channel.append(rows)
-    return channel, codes
+    return channel, codes, loads
 
 
-@pytest.mark.parametrize("mask_en,init,budget", [(0, 0, 1), (1, 3, 2), (1, 15, 0), (0, 1, 3)])
+def comp_table(cfg, seed):
+    rng = np.random.default_rng(seed)
+    table = rng.integers(0, 256, (cfg.pat_count + 1, cfg.comp_steps))
+    return table, (lambda p, i: int(table[p, i]))
+
+
+@pytest.mark.parametrize("mask_en,init,budget", [(0, 0, 1), (1, 3, 2), (1, 15, 0), (0, 1, 3),
+                                                 (1, 1, 0), (1, 2, 1)])
 def test_comp_stimulus_schedule(taps, mask_en, init, budget):
     cfg = nm.Config(pat_count=5, shift_len=11, comp_mode=1, comp_mask_en=mask_en,
                     comp_init_adv=init, budget=budget)
-    assert cfg.pre_steps == 2 * mask_en + (init or 8)
-    rng = np.random.default_rng(7 + init)
-    table = rng.integers(0, 256, (6, cfg.comp_steps))
-    tester = lambda p, i: int(table[p, i])     # noqa: E731
+    table, tester = comp_table(cfg, 7 + init)
     stim = nm.generate_stimulus(nm.RunSpec(cfg, 0x1234, [(2, 0x99)], tester_in=tester), taps)
-    channel, codes = comp_schedule(cfg, taps, tester)
+    channel, codes, loads = comp_schedule(cfg, taps, tester)
     for phase in range(cfg.pat_count + 1):
         for k in range(cfg.shift_len):
             assert int.from_bytes(stim.channel[phase, k].tobytes(), "little") == channel[phase][k]
     assert stim.mask_codes == codes
+    assert stim.ring_at_load == loads
     # the seed and the reseed never reach a compression pattern
     other = nm.generate_stimulus(nm.RunSpec(cfg, 0xFEED, tester_in=tester), taps)
     assert np.array_equal(other.channel, stim.channel)
 
 
+@pytest.mark.parametrize("init,mask_en,expected", [(0, 0, 8), (0, 1, 8), (1, 0, 1), (1, 1, 2),
+                                                   (2, 1, 2), (8, 1, 8), (15, 0, 15)])
+def test_comp_init_count(init, mask_en, expected):
+    cfg = nm.Config(shift_len=20, comp_mode=1, comp_mask_en=mask_en, comp_init_adv=init)
+    assert cfg.init_advances == expected
+    assert cfg.pre_steps == expected
+    assert cfg.comp_steps == expected + 20
+    assert nm.Config(shift_len=20, comp_init_adv=init).pre_steps == 0
+
+
+@pytest.mark.parametrize("mask_en,init", [(0, 1), (0, 4), (1, 0), (1, 1)])
+def test_comp_first_init_leaves_injected_word(taps, mask_en, init):
+    """After the first initialization advance the ring holds its word alone."""
+    cfg = nm.Config(pat_count=4, shift_len=9, comp_mode=1, comp_mask_en=mask_en,
+                    comp_init_adv=init)
+    table, tester = comp_table(cfg, 41 + init)
+    ring = nm.Ring(taps.ring64_fb, taps.inj_stage, 64)
+    # zero words after the first one step the injected word alone
+    for phase in range(1, cfg.pat_count + 1):
+        table[phase, 1:cfg.pre_steps] = 0
+    stim = nm.generate_stimulus(nm.RunSpec(cfg, 0xDEAD, tester_in=tester), taps)
+    for phase in range(cfg.pat_count + 1):
+        state = 0
+        for bit, stage in enumerate(taps.inj_stage):
+            state |= ((int(table[phase, 0]) >> bit) & 1) << stage
+        for _ in range(1, cfg.pre_steps):
+            state = ring.step(state)
+        if phase:
+            assert stim.ring_at_load[phase] == state
+    # the history of earlier phases does not reach a later one
+    history = table.copy()
+    history[:2] = np.random.default_rng(3).integers(0, 256, history[:2].shape)
+    other = nm.generate_stimulus(
+        nm.RunSpec(cfg, 0xDEAD, tester_in=lambda p, i: int(history[p, i])), taps)
+    assert np.array_equal(other.channel[2:], stim.channel[2:])
+    assert other.ring_at_load[2:] == stim.ring_at_load[2:]
+
+
+@pytest.mark.parametrize("mask_en,init", [(0, 0), (1, 2), (1, 1), (0, 1)])
+def test_comp_last_stimulus_word_reaches_nothing(taps, mask_en, init):
+    cfg = nm.Config(pat_count=3, shift_len=7, comp_mode=1, comp_mask_en=mask_en,
+                    comp_init_adv=init)
+    table, tester = comp_table(cfg, 5)
+    base = nm.generate_stimulus(nm.RunSpec(cfg, 1, tester_in=tester), taps)
+    last = cfg.comp_steps - 1
+    for phase in range(cfg.pat_count + 1):
+        changed = table.copy()
+        changed[phase, last] ^= 0xFF
+        stim = nm.generate_stimulus(
+            nm.RunSpec(cfg, 1, tester_in=lambda p, i: int(changed[p, i])), taps)
+        assert np.array_equal(stim.channel, base.channel)
+        assert stim.ring_at_load == base.ring_at_load
+        # the word before it reaches the last edge of its own phase only
+        changed = table.copy()
+        changed[phase, last - 1] ^= 0x01
+        stim = nm.generate_stimulus(
+            nm.RunSpec(cfg, 1, tester_in=lambda p, i: int(changed[p, i])), taps)
+        differs = [(q, k) for q in range(cfg.pat_count + 1) for k in range(cfg.shift_len)
+                   if not np.array_equal(stim.channel[q, k], base.channel[q, k])]
+        assert differs == [(phase, cfg.shift_len - 1)]
+
+
 def test_comp_injection_pipeline(taps):
-    """An input of the last stimulus step reaches nothing; the one before it
-    reaches only the last shift edge, through the channel register."""
+    """Each initialization and stimulus word first reaches the edge after it."""
     cfg = nm.Config(pat_count=1, shift_len=6, comp_mode=1, comp_init_adv=2)
     base = nm.generate_stimulus(nm.RunSpec(cfg, 1, tester_in=lambda p, i: 0), taps)
     assert not base.channel.any()
     last = cfg.comp_steps - 1
-    for step, first_edge in ((last, None), (last - 1, 5), (0, 0), (2, 1)):
+    for step, first_edge in ((last, None), (last - 1, 5), (0, 0), (1, 0), (2, 1)):
         stim = nm.generate_stimulus(
             nm.RunSpec(cfg, 1, tester_in=lambda p, i, s=step: 0x01 if (p, i) == (0, s) else 0), taps)
         touched = [k for k in range(cfg.shift_len) if stim.channel[0, k].any()]
         assert (touched[0] if touched else None) == first_edge
+
+
+@pytest.mark.parametrize("init", [0, 1, 2, 6])
+def test_comp_mask_code_words(taps, init):
+    """Code of the window before phase p: the last stimulus word of phase
+    p - 1 below, the first initialization word of phase p above."""
+    cfg = nm.Config(pat_count=4, shift_len=5, comp_mode=1, comp_mask_en=1, comp_init_adv=init)
+    table, tester = comp_table(cfg, 60 + init)
+    stim = nm.generate_stimulus(nm.RunSpec(cfg, 1, tester_in=tester), taps)
+    last = cfg.comp_steps - 1
+    for phase in range(1, cfg.pat_count + 1):
+        assert stim.mask_codes[phase] == int(table[phase - 1, last]) | (int(table[phase, 0]) << 8)
+    # the unload of pattern p - 1 takes the code before phase p
+    masks = [nm.unload_mask(cfg, [], stim, p) for p in range(cfg.pat_count)]
+    assert masks == [nm.mask_code_channels(stim.mask_codes[p + 1]) for p in range(cfg.pat_count)]
+    # without the mask code enable no code is kept
+    cfg.comp_mask_en = 0
+    stim = nm.generate_stimulus(nm.RunSpec(cfg, 1, tester_in=tester), taps)
+    assert stim.mask_codes == [None] * (cfg.pat_count + 1)
+    assert nm.unload_mask(cfg, [], stim, 0) == 0
+
+
+def test_comp_case_mask_code_placement():
+    cfg = nm.Config(pat_count=3, shift_len=4, comp_mode=1, comp_mask_en=1, comp_init_adv=2)
+    case = {"tester_in_seed": 3, "mask_codes": [{"unload": 0, "code": 0x8046},
+                                                {"unload": 2, "code": 0xC07F}]}
+    table = nsn_run.tester_inputs(case, cfg)
+    assert (table[0, 5], table[1, 0]) == (0x46, 0x80)
+    assert (table[2, 5], table[3, 0]) == (0x7F, 0xC0)
+    with pytest.raises(ValueError):
+        nsn_run.tester_inputs({"mask_codes": [{"unload": 3, "code": 0}]}, cfg)
+
+
+@pytest.mark.parametrize("divide,expected", [(0, 18), (1, 36), (2, 72)])
+def test_comp_window_default(divide, expected):
+    for mask_en in (0, 1):
+        cfg = nm.Config(div_sel=divide, comp_mode=1, comp_mask_en=mask_en, pre_settle=2,
+                        gap=1, post_settle=2, pulse_mode=[2, 2, 2, 2])
+        assert nm.capture_end(cfg) == 16
+        assert nm.window_cycles(cfg) == expected
+
+
+def test_comp_window_stretch():
+    cfg = nm.Config(div_sel=0, comp_mode=1, comp_init_adv=10, pre_settle=1, post_settle=1)
+    assert nm.window_cycles(cfg) == 11 * 2
+    # a capture sequence past I x N moves the load advance to the next slot
+    cfg = nm.Config(div_sel=0, comp_mode=1, comp_mask_en=1, comp_init_adv=1, pre_settle=2,
+                    gap=1, post_settle=2, pulse_mode=[2, 2, 2, 2])
+    assert nm.window_cycles(cfg) == 18          # ends in cycle 16, load in 17
+    cfg.post_settle = 3
+    assert nm.window_cycles(cfg) == 20          # ends in 17, load in 19
+    cfg.div_sel = 1
+    assert nm.window_cycles(cfg) == 24          # ends in 17, load in 21
+    cfg = nm.Config(div_sel=2, comp_mode=1, comp_init_adv=2, pre_settle=15, post_settle=15,
+                    gap=15, pulse_mode=[2, 2, 2, 2])
+    end = 1 + 15 + 8 + 45 + 15
+    assert nm.capture_end(cfg) == end and nm.window_cycles(cfg) == (-(-end // 8) + 1) * 8
 
 
 def test_mask_code_table():
@@ -791,7 +914,8 @@ def reference_outputs(spec, taps, cut):
     """Tester outputs, X reach and signature by single bits, from the chains."""
     cfg = spec.cfg
     P, L = cfg.pat_count, cfg.shift_len
-    code_steps = 2 if cfg.comp_mode and cfg.comp_mask_en else 0
+    mask_code = cfg.comp_mode and cfg.comp_mask_en
+    last = cfg.comp_steps - 1
     stim = nm.generate_stimulus(spec, taps)
     chains = {c["channel"]: [0] * len(c["flops"]) for c in cut.chains["channels"]}
     order = [c["channel"] for c in cut.chains["channels"]]
@@ -800,8 +924,8 @@ def reference_outputs(spec, taps, cut):
     m = 0
     for phase in range(P + 1):
         code = 0
-        if code_steps:
-            code = spec.tester_in(phase, 0) | (spec.tester_in(phase, 1) << 8)
+        if mask_code and phase:
+            code = spec.tester_in(phase - 1, last) | (spec.tester_in(phase, 0) << 8)
         kind, chosen = code >> 14, code & 0x7F
         for k in range(L):
             sample = {c: (flops[-1] if flops else 0) for c, flops in chains.items()}
@@ -819,7 +943,7 @@ def reference_outputs(spec, taps, cut):
                 for rec_p, rec_m in spec.masks:
                     if rec_p <= pattern:
                         masked = ((cfg.static_mask | rec_m) >> c) & 1
-                if code_steps:
+                if mask_code:
                     masked |= {0: 0, 1: c == chosen, 2: c != chosen, 3: 1}[kind]
                 bit = sample.get(c, 0)
                 unknown = False
@@ -862,7 +986,7 @@ def test_comp_run_outputs_bit_by_bit(taps):
     codes = {1: 0x0000, 2: 0x4000 | 40, 3: 0x8000 | 40, 4: 0xC000, 5: 0x3F80 | 0x4000 | 41,
              6: 0x4000 | 100, 7: 0, 8: 0x8000 | 9, 9: 0}
     for phase, code in codes.items():
-        table[phase, 0], table[phase, 1] = code & 0xFF, code >> 8
+        table[phase - 1, -1], table[phase, 0] = code & 0xFF, code >> 8
     faults = [nm.ChainFault(40, "invert", 0, 8), nm.ChainFault(41, "invert", 4, 5),
               nm.ChainFault(9, "x", 0, 8), nm.ChainFault(100, "x", 5, 5),
               nm.ChainFault(70, "x", 8, 8)]
@@ -924,18 +1048,48 @@ def test_cube_solver_solutions_hold_on_model(taps, mask_en, init, length):
     rng = random.Random(length)
     for _ in range(10):
         cube = cs.random_cube(rng, cfg, cs.care_count(cfg))
-        code = rng.getrandbits(16)
-        fixed = cs.code_variables(code) if mask_en else None
+        first, last = rng.getrandbits(8), rng.getrandbits(8)
+        fixed = cs.code_variables(cfg, first, last) if mask_en else None
         tester = cmap.solve(cube, fixed, rng)
         assert tester is not None and len(tester) == cfg.comp_steps
         assert cs.care_bits_hold(cs.model_stimulus(taps, cfg, tester), cube)
         if mask_en:
-            got = tester[0] | (tester[1] << 8)
-            assert got & 0xC07F == code & 0xC07F
+            assert tester[0] & 0xC0 == first & 0xC0
+            assert tester[-1] & 0x7F == last & 0x7F
         # one flipped care bit is no longer met by the same inputs
         channel, edge, value = cube[0]
         assert not cs.care_bits_hold(cs.model_stimulus(taps, cfg, tester),
                                      [(channel, edge, value ^ 1)])
+
+
+def test_cube_solver_fixes_only_read_code_bits(taps):
+    import cube_solver as cs
+    cfg = nm.Config(pat_count=1, shift_len=12, comp_mode=1, comp_mask_en=1, comp_init_adv=3)
+    fixed = cs.code_variables(cfg, 0xC0, 0x7F)
+    last = cfg.comp_steps - 1
+    assert sorted(fixed) == [6, 7] + [8 * last + b for b in range(7)]
+    assert all(fixed.values())
+    cmap = cs.CompressionMap(taps, cfg)
+    every_form = 0
+    for edge in range(cfg.shift_len):
+        for channel in range(nm.NUM_CHAINS):
+            every_form |= cmap.form(channel, edge)
+    # the last stimulus word reaches no stimulus, so its code bits cost nothing
+    assert every_form >> (8 * last) == 0
+
+
+@pytest.mark.parametrize("init", range(2, 9))
+def test_comp_code_bits_alone_reach_no_load_bit(taps, init):
+    """No first stimulus bit and no ring bit 23:0 at the load advance may
+    depend on code[15:14] alone."""
+    import cube_solver as cs
+    cfg = nm.Config(pat_count=1, shift_len=2, comp_mode=1, comp_mask_en=1, comp_init_adv=init)
+    cmap = cs.CompressionMap(taps, cfg)
+    code = (1 << 6) | (1 << 7)
+    channels = [c for c in range(nm.NUM_CHAINS)
+                if cmap.form(c, 0) and not cmap.form(c, 0) & ~code]
+    stages = [i for i in range(24) if cmap.states[0][i] and not cmap.states[0][i] & ~code]
+    assert (channels, stages) == ([], [])
 
 
 def test_cube_solver_forms_match_model(taps):
