@@ -39,6 +39,9 @@ tester_so.hex  tester outputs per unload sample, "PATTERN SAMPLE VALUE
 tester_si.hex  compression mode only: the tester input byte of every ring
                step, "PHASE STEP VALUE", the I initialization advances
                first
+timing.hex     compression mode only: "WINDOW STEPS DIVIDE", the capture
+               window in cycles, the ring steps of a shift phase and the
+               programmed divide
 cubes.hex      care bits of the solved cubes, "PHASE EDGE CHANNEL VALUE"
 faults.hex     chains seen inverted and unknown per unload, "PATTERN FLIP
                XSEL" (128 bits each), with tester_so_good.hex, the tester
@@ -483,6 +486,8 @@ def run_case(case, args, taps=None, cut=None, log=print):
                 write_faults(out / "faults.hex", faults, cfg.pat_count)
             if tester_table is not None:
                 write_rows(out / "tester_si.hex", tester_table, 2)
+                (out / "timing.hex").write_text(
+                    f"{window_cycles(cfg):04x} {cfg.comp_steps:04x} {cfg.divide:02x}\n")
         if care_bits:
             with open(out / "cubes.hex", "w") as f:
                 for phase, edge, channel, value in care_bits:

@@ -261,7 +261,8 @@ task automatic comp_check_budget_readback(input string tag);
             64'(word[COMP_CFG2_BUDGET_LSB+:2]), 64'(0));
 endtask
 
-// Steps of a shift phase from the descriptor: mask code, initialization, L
+// Steps of a shift phase from the descriptor: I initialization advances, L.
+// With the mask code on, one initialization advance is taken as two.
 function automatic int unsigned comp_steps_per_phase();
   logic [31:0] word4;
   logic [31:0] word7;
@@ -269,8 +270,190 @@ function automatic int unsigned comp_steps_per_phase();
   word4 = u_otp.mem[otp_base+16'd4][31:0];
   word7 = u_otp.mem[otp_base+16'd7][31:0];
   init  = (word7[11:8] == 4'd0) ? 8 : int'(word7[11:8]);
-  return (word4[18] ? 2 : 0) + init + comp_shift_len;
+  if (init == 1 && word4[18]) init = 2;
+  return init + comp_shift_len;
 endfunction
+
+// ============================================================================
+// Ring-step timing
+// ============================================================================
+// Cycles are counted by tb_top. A shift edge is taken in the cycle whose
+// quarter period sees domain 0's capture clock high with scan enable, and a
+// strobe in the cycle whose falling edge sees o_tester_strobe high, so the
+// strobe of a ring step that follows a shift edge is one count before it.
+localparam int unsigned COMP_EDGE_MAX = 65536;
+
+longint unsigned comp_edge_at        [COMP_EDGE_MAX];
+int unsigned     comp_edges_timed = 0;
+bit              comp_strobe_at      [longint unsigned];
+longint unsigned comp_strobe_first = 0;
+longint unsigned comp_strobe_last = 0;
+int unsigned     comp_strobes_timed = 0;
+longint unsigned comp_gap_min = '1;
+longint unsigned comp_gap_max = 0;
+int unsigned     comp_gaps_off = 0;
+int unsigned     comp_timing_divide = 0;
+
+always @(posedge test_mode) begin
+  comp_edges_timed   = 0;
+  comp_strobes_timed = 0;
+  comp_gap_min       = '1;
+  comp_gap_max       = 0;
+  comp_gaps_off      = 0;
+  comp_strobe_at.delete();
+end
+
+always @(posedge clk) begin
+  #(CLK_HALF_PS / 2);
+  if (test_mode === 1'b1 && scan_en[0] === 1'b1 && cut_clk[0] === 1'b1) begin
+    if (comp_edges_timed < COMP_EDGE_MAX) comp_edge_at[comp_edges_timed] = cycle;
+    comp_edges_timed++;
+  end
+end
+
+always @(negedge clk) begin
+  if (test_mode === 1'b1 && tester_strobe === 1'b1) begin
+    if (comp_strobes_timed == 0) begin
+      comp_strobe_first = cycle;
+    end else begin
+      if (cycle - comp_strobe_last < comp_gap_min) comp_gap_min = cycle - comp_strobe_last;
+      if (cycle - comp_strobe_last > comp_gap_max) comp_gap_max = cycle - comp_strobe_last;
+      if (comp_timing_divide != 0 && cycle - comp_strobe_last != comp_timing_divide) begin
+        comp_gaps_off++;
+        if (comp_gaps_off <= 4) begin
+          tb_error($sformatf("COMP: strobe %0d comes %0d cycles after the one before, N = %0d",
+                             comp_strobes_timed, cycle - comp_strobe_last, comp_timing_divide));
+        end
+      end
+    end
+    comp_strobe_at[cycle] = 1'b1;
+    comp_strobe_last = cycle;
+    comp_strobes_timed++;
+  end
+end
+
+// timing.hex of the model: "WINDOW STEPS DIVIDE"
+int unsigned comp_window_expected = 0;
+int unsigned comp_steps_expected = 0;
+
+task automatic comp_timing_setup();
+  string       path;
+  int          fd;
+  string       line;
+  logic [31:0] window;
+  logic [31:0] steps;
+  logic [31:0] divide;
+  if (!$value$plusargs("CTIM0=%s", path)) begin
+    $fatal(1, "test %s needs +CTIM0", test_name);
+  end
+  fd = $fopen(path, "r");
+  if (fd == 0) begin
+    $fatal(1, "COMP: cannot open %s", path);
+  end
+  if ($fgets(line, fd) <= 0 || $sscanf(line, "%h %h %h", window, steps, divide) != 3) begin
+    $fatal(1, "COMP: unparsed line 1 in %s", path);
+  end
+  $fclose(fd);
+  comp_window_expected = window;
+  comp_steps_expected  = steps;
+  comp_timing_divide   = divide;
+  $display("COMP: model window %0d cycles, %0d ring steps a phase, N = %0d", window, steps,
+           divide);
+endtask
+
+// Pattern period from shift edge k to k + L against (L + 8) x N, every
+// window against the model, every ring step N cycles after the one before.
+// The case must keep the divide at N through the soft start.
+task automatic comp_check_timing(input string tag);
+  int unsigned     L;
+  int unsigned     total;
+  int unsigned     init;
+  int unsigned     over;
+  int unsigned     windows_off;
+  int unsigned     edges_unstrobed;
+  int unsigned     early;
+  longint unsigned period;
+  longint unsigned period_min;
+  longint unsigned period_max;
+  longint unsigned window;
+  longint unsigned window_min;
+  longint unsigned window_max;
+  longint unsigned limit;
+
+  L     = comp_shift_len;
+  total = (comp_pat_count + 1) * L;
+  init  = comp_steps_expected - L;
+  limit = longint'((L + 8) * comp_timing_divide);
+  expect_eq($sformatf("%s: ring steps a phase from the descriptor", tag),
+            64'(comp_steps_per_phase()), 64'(comp_steps_expected));
+  if (comp_edges_timed != total || total > COMP_EDGE_MAX) begin
+    fail($sformatf("%s: %0d shift edges timed, expected %0d", tag, comp_edges_timed, total));
+    return;
+  end
+
+  // pattern period
+  over       = 0;
+  period_min = '1;
+  period_max = 0;
+  for (int unsigned k = 0; k + L < total; k++) begin
+    period = comp_edge_at[k+L] - comp_edge_at[k];
+    if (period < period_min) period_min = period;
+    if (period > period_max) period_max = period;
+    if (period > limit) begin
+      over++;
+      if (over <= 4) begin
+        fail($sformatf("%s: period from shift edge %0d is %0d cycles, above (L + 8) x N = %0d",
+                       tag, k, period, limit));
+      end
+    end
+  end
+
+  // windows
+  windows_off = 0;
+  window_min  = '1;
+  window_max  = 0;
+  for (int unsigned p = 0; p < comp_pat_count; p++) begin
+    window = comp_edge_at[(p+1)*L] - comp_edge_at[(p+1)*L-1];
+    if (window < window_min) window_min = window;
+    if (window > window_max) window_max = window;
+    if (window != comp_window_expected) begin
+      windows_off++;
+      if (windows_off <= 4) begin
+        fail($sformatf("%s: window before shift phase %0d is %0d cycles, model %0d", tag,
+                       p + 1, window, comp_window_expected));
+      end
+    end
+  end
+
+  // a ring step after every shift edge but the session's last
+  edges_unstrobed = 0;
+  for (int unsigned e = 0; e + 1 < total; e++) begin
+    if (!comp_strobe_at.exists(comp_edge_at[e] - 1)) begin
+      edges_unstrobed++;
+      if (edges_unstrobed <= 4) begin
+        fail($sformatf("%s: no strobe in the pulse cycle of shift edge %0d", tag, e));
+      end
+    end
+  end
+  if (comp_strobe_at.exists(comp_edge_at[total-1] - 1)) begin
+    fail($sformatf("%s: strobe in the pulse cycle of the session's last shift edge", tag));
+  end
+
+  // the first pattern's initialization advances before its first edge
+  early = 0;
+  foreach (comp_strobe_at[c]) begin
+    if (c < comp_edge_at[0] - 1) early++;
+  end
+  expect_eq($sformatf("%s: strobes before the first shift edge", tag), 64'(early), 64'(init));
+  expect_eq($sformatf("%s: strobes N cycles apart, off", tag), 64'(comp_gaps_off), 64'(0));
+  expect_eq($sformatf("%s: strobes timed", tag), 64'(comp_strobes_timed),
+            64'((comp_pat_count + 1) * comp_steps_expected));
+
+  $display(
+      "RESULT: %s: N = %0d, L = %0d, I = %0d: pattern period %0d to %0d cycles, limit (L + 8) x N = %0d; window %0d to %0d cycles, model %0d; strobes %0d to %0d cycles apart; %0d periods over the limit",
+      tag, comp_timing_divide, L, init, period_min, period_max, limit, window_min, window_max,
+      comp_window_expected, comp_gap_min, comp_gap_max, over);
+endtask
 
 // ============================================================================
 // Tests
@@ -383,6 +566,24 @@ task automatic test_mask_swap();
   comp_report_x();
 endtask
 
+// Compression pattern period and ring-step spacing, tester outputs and
+// signatures against the model
+task automatic test_comp_period();
+  longint unsigned cycles;
+  comp_timing_setup();
+  comp_tester_setup(1'b0);
+  otp_run(0, SOURCE_SM, cycles);
+  comp_check_tester(test_name, comp_steps_per_phase(), 1'b1);
+  comp_check_timing(test_name);
+endtask
+
+// Mask codes of every kind at one or two initialization advances
+task automatic test_comp_mask_init();
+  comp_timing_setup();
+  comp_faults_run(1'b1);
+  comp_check_timing(test_name);
+endtask
+
 task automatic test_mask_ded();
   longint unsigned cycles;
   comp_shape();
@@ -397,6 +598,10 @@ task automatic run_tests_comp(input string name, output bit handled);
     "comp_apb":   test_comp_apb();
     "comp_faults": comp_faults_run(1'b1);
     "comp_masks": comp_faults_run(1'b0);
+    "comp_period_n2", "comp_period_n4", "comp_period_n8", "comp_period_n2_mask",
+        "comp_period_n4_mask", "comp_period_n8_mask":
+    test_comp_period();
+    "comp_mask_i1", "comp_mask_i2": test_comp_mask_init();
     "mask_swap":  test_mask_swap();
     "mask_ded":   test_mask_ded();
     default:      handled = 1'b0;

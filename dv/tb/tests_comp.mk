@@ -5,7 +5,12 @@
 # ============================================================================
 # Tests and sources
 # ============================================================================
-TB_TESTS += comp_cube comp_apb comp_faults comp_masks mask_swap mask_ded
+TB_TESTS += comp_cube comp_apb comp_faults comp_masks mask_swap mask_ded \
+            comp_period_n2 comp_period_n4 comp_period_n8 \
+            comp_period_n2_mask comp_period_n4_mask comp_period_n8_mask \
+            comp_mask_i1 comp_mask_i2
+COMP_PERIOD_TESTS := comp_period_n2 comp_period_n4 comp_period_n8 \
+                     comp_period_n2_mask comp_period_n4_mask comp_period_n8_mask
 TB_SRCS  += $(TB_DIR)/tb_tester_bfm.sv
 
 # ============================================================================
@@ -17,6 +22,9 @@ TB_CASES_comp_faults := comp_faults
 TB_CASES_comp_masks  := comp_faults
 TB_CASES_mask_swap   := mask_swap
 TB_CASES_mask_ded    := mask_ded
+TB_CASES_comp_mask_i1 := comp_mask_i1
+TB_CASES_comp_mask_i2 := comp_mask_i2
+$(foreach t,$(COMP_PERIOD_TESTS),$(eval TB_CASES_$(t) := $(t)))
 
 comp_tester_args = +TSI0=$(TB_OUT)/$(1)/tester_si.hex +TSO0=$(TB_OUT)/$(1)/tester_so.hex
 
@@ -31,6 +39,13 @@ TB_ARGS_comp_faults  := +MAX_CYCLES=100000 $(call comp_tester_args,comp_faults) 
 TB_ARGS_comp_masks   := $(TB_ARGS_comp_faults)
 TB_ARGS_mask_swap    := +MAX_CYCLES=100000 +FAULTS0=$(TB_OUT)/mask_swap/faults.hex
 TB_ARGS_mask_ded     := +MAX_CYCLES=100000
+comp_timing_args = +CTIM0=$(TB_OUT)/$(1)/timing.hex
+$(foreach t,$(COMP_PERIOD_TESTS),$(eval TB_ARGS_$(t) := +MAX_CYCLES=100000 \
+  $(call comp_tester_args,$(t)) $(call comp_timing_args,$(t))))
+comp_faults_args = +MAX_CYCLES=100000 $(call comp_tester_args,$(1)) $(call comp_timing_args,$(1)) \
+                   +TSOGOOD0=$(TB_OUT)/$(1)/tester_so_good.hex +FAULTS0=$(TB_OUT)/$(1)/faults.hex
+TB_ARGS_comp_mask_i1 := $(call comp_faults_args,comp_mask_i1)
+TB_ARGS_comp_mask_i2 := $(call comp_faults_args,comp_mask_i2)
 
 # The team simulator's file list holds the tester model
 $(TB_OUT)/tb_files.f: $(TB_DIR)/tests_comp.mk
