@@ -2,8 +2,9 @@
 // nsn_tap_pkg.sv : generated tap tables, do not edit
 // ============================================================================
 
-// Written by rtl/gen/nsn_gen_taps.py, which also checks primitivity and
-// channel separation. Regenerate instead of editing.
+// Written by rtl/gen/nsn_gen_taps.py, which also checks primitivity,
+// channel separation and the reach of the mask code. Regenerate instead
+// of editing.
 package nsn_tap_pkg;
 
   localparam logic [63:0] RING64_FB [64] = '{
@@ -94,13 +95,13 @@ package nsn_tap_pkg;
 
   localparam int unsigned INJ_STAGE [8] = '{
     3,
-    11,
     19,
-    27,
     35,
     43,
     51,
-    59
+    59,
+    18,
+    42
   };
 
   localparam int unsigned INJ16_STAGE [8] = '{

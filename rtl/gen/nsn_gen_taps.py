@@ -5,9 +5,11 @@
 """Writes rtl/nsn_tap_pkg.sv and dv/model/nsn_taps.json.
 
 Every table is drawn from a fixed random seed and then checked: the ring
-step matrices and the MISR and secondary polynomials must be primitive, and
-every two phase-shifter channels must be more than 2^23 ring steps apart.
-A failed check stops the script with a non-zero exit.
+step matrices and the MISR and secondary polynomials must be primitive,
+every two phase-shifter channels must be more than 2^23 ring steps apart,
+and no first stimulus bit or random test-point bit of a compression pattern
+may be fixed by the mask code alone. A failed check stops the script with a
+non-zero exit.
 
 Usage: nsn_gen_taps.py [--check]   (--check regenerates in memory and
 compares with the committed files)
@@ -34,6 +36,20 @@ MISR_POLY64 = (1 << 4) | (1 << 3) | (1 << 1) | 1
 MISR_POLY16 = (1 << 5) | (1 << 3) | (1 << 2) | 1
 SEC_POLY = (1 << 22) | (1 << 2) | (1 << 1) | 1
 SEC_SEED = 0x6A09E667
+
+# Injection stages by tester bit. Bits 6 and 7 of the first initialization
+# word are the fixed mask-code bits, so each sits one stage ahead of a free
+# injection stage and on no feedback source. The clear and the next word
+# then bind it to a free variable for good.
+INJ_STAGE = [3, 19, 35, 43, 51, 59, 18, 42]
+INJ16_STAGE = [2 * k + 1 for k in range(8)]
+
+# Mask code: fixed tester bits of the first initialization word, the
+# initialization counts that can carry it, ring bits read at the load advance
+CODE_FIXED_BITS = (6, 7)
+CODE_INIT_RANGE = range(2, 9)
+LOAD_RING_BITS = 24
+TESTER_W = 8
 
 
 # -----------------------------------------------------------------------------
@@ -286,6 +302,51 @@ def draw_psh(width, m, rng, candidates=512):
 
 
 # -----------------------------------------------------------------------------
+# Mask-code reach
+# -----------------------------------------------------------------------------
+def symbolic_step(state, fb_masks, inject, word):
+    """One ring step on bit masks over the tester variables."""
+    width = len(state)
+    nxt = []
+    for i in range(width):
+        v = state[(i - 1) % width]
+        for j in range(width):
+            if (fb_masks[i] >> j) & 1:
+                v ^= state[j]
+        nxt.append(v)
+    for k, stage in enumerate(inject):
+        nxt[stage] ^= 1 << (TESTER_W * word + k)
+    return nxt
+
+
+def code_only_bits(fb_masks, inject, psh):
+    """Load-advance bits that depend on fixed mask-code variables alone.
+
+    The first initialization advance clears the ring, so the state at the
+    load advance is linear in the I initialization words. Returns the
+    offending (I, kind, index) triples.
+    """
+    fixed = sum(1 << b for b in CODE_FIXED_BITS)
+    width = len(fb_masks)
+    state = [0] * width
+    bad = []
+    for init in range(1, max(CODE_INIT_RANGE) + 1):
+        state = symbolic_step(state, fb_masks, inject, init - 1)
+        if init not in CODE_INIT_RANGE:
+            continue
+        for i in range(LOAD_RING_BITS):
+            if state[i] and not state[i] & ~fixed:
+                bad.append((init, "ring", i))
+        for c, taps in enumerate(psh):
+            v = 0
+            for t in taps:
+                v ^= state[t]
+            if v and not v & ~fixed:
+                bad.append((init, "channel", c))
+    return bad
+
+
+# -----------------------------------------------------------------------------
 # Gate and tester tables
 # -----------------------------------------------------------------------------
 def draw_gate(rng):
@@ -323,8 +384,9 @@ def sv_text(t):
         "// nsn_tap_pkg.sv : generated tap tables, do not edit",
         "// " + "=" * 76,
         "",
-        "// Written by rtl/gen/nsn_gen_taps.py, which also checks primitivity and",
-        "// channel separation. Regenerate instead of editing.",
+        "// Written by rtl/gen/nsn_gen_taps.py, which also checks primitivity,",
+        "// channel separation and the reach of the mask code. Regenerate instead",
+        "// of editing.",
         "package nsn_tap_pkg;",
         "",
     ]
@@ -377,11 +439,16 @@ def build():
         raise SystemExit(f"channel separation {sep} not above 2^23")
     report["min_channel_separation"] = sep
 
+    bad = code_only_bits(ring64, INJ_STAGE, psh)
+    if bad:
+        raise SystemExit(f"bits fixed by the mask code alone (I, kind, index): {bad}")
+    report["code_only_bits"] = 0
+
     table = {
         "RING64_FB": ring64,
         "RING16_FB": ring16,
-        "INJ_STAGE": [8 * k + 3 for k in range(8)],
-        "INJ16_STAGE": [2 * k + 1 for k in range(8)],
+        "INJ_STAGE": INJ_STAGE,
+        "INJ16_STAGE": INJ16_STAGE,
         "PSH_TAP": psh,
         "SEC_POLY": SEC_POLY,
         "SEC_SEED": SEC_SEED,
