@@ -278,6 +278,7 @@ the window is 18 cycles.
 
 In compression mode the ring steps of the window are placed as section 6.6
 states, and the table above gives only the order of the capture sequence.
+Scan enable then stays low after post_settle until the load advance.
 
 A run executes P patterns and P + 1 shift phases. The first shift phase
 loads pattern 0 and its unload is not compacted, because the chains held
@@ -412,18 +413,26 @@ Two settings stretch the window beyond 9N. With I above 8 the window is
 pulses, the gaps and post_settle) runs from cycle 2 and must end by cycle
 I x N. When it ends later, the load advance moves to the first cycle
 1 + k x N (k > I) after its end, the slots in between carry no ring step
-and no strobe, and the window is (k + 1) x N cycles. Scan enable rises in
-the cycle of the load advance. A pattern of the default window settings
-at N = 2 ends its capture sequence in cycle 16, exactly I x N.
+and no strobe, and the window is (k + 1) x N cycles. The waits of a
+window (the checkpoint compare of section 5.2, a mask record of section
+7.1, a golden of section 7.3) move the load advance in the same way. Scan
+enable rises in the cycle of the load advance. A pattern of the default
+window settings at N = 2 ends its capture sequence in cycle 16, exactly
+I x N.
 
-The session's first pattern starts with its first initialization advance
-in the first advance slot of the session. The last, unload-only shift
-phase is preceded by a window of the same form.
+The session's first window begins in the cycle that loads the initial
+seed, which counts as its cycle 0. Its settle-only capture sequence runs
+from cycle 1 and must end by cycle I x N, and its first initialization
+advance takes cycle 1, so the first shift edge of the session is also in
+cycle (I + 1) x N. The last, unload-only shift phase is preceded by a
+window of the same form. The advance slot of its last shift edge only
+samples, with no ring step and no strobe.
 
 The mask code of the window before shift phase p is 16 bits. Bits 7:0 are
 the tester word injected by the last stimulus advance of shift phase
-p - 1, whose effect on the ring the clear discards. Bits 15:8 are the
-tester word of the first initialization advance. The code masks channels
+p - 1, whose effect on the ring the clear discards. With L = 1 that
+advance is the load advance of pattern p - 1. Bits 15:8 are the tester
+word of the first initialization advance. The code masks channels
 in the unload of pattern p - 1, from the first sample of shift phase p.
 The code before the first shift phase is not used. Bits 13:7 are ignored,
 so only code[15:14] are fixed bits among the words that reach the load
@@ -463,10 +472,11 @@ record indices must be strictly increasing. The mask stage holds one record
 taken from the stream. At the start of each unload the sequencer waits until
 the next mask record is held there or all mask_count records have been
 taken, so a late OTP read can delay a pattern but never changes the mask in
-force. The masks then change in the cycle before the load advance, after the
-last sample of the previous unload. A record with an index of P or more is
-never applied, but the unloads after the last applied record still wait for
-the next record to arrive.
+force. The masks, the mask of the mask code included, then change in the
+cycle before the load advance, after the last sample of the previous
+unload. A record with an index of P or more is never applied, but the
+unloads after the last applied record still wait for the next record to
+arrive.
 
 7.2 MISR
 --------
