@@ -829,11 +829,13 @@ def test_comp_injection_pipeline(taps):
         assert (touched[0] if touched else None) == first_edge
 
 
-@pytest.mark.parametrize("init", [0, 1, 2, 6])
-def test_comp_mask_code_words(taps, init):
+@pytest.mark.parametrize("init,length", [(0, 5), (1, 5), (2, 5), (6, 5), (2, 1), (0, 1)])
+def test_comp_mask_code_words(taps, init, length):
     """Code of the window before phase p: the last stimulus word of phase
-    p - 1 below, the first initialization word of phase p above."""
-    cfg = nm.Config(pat_count=4, shift_len=5, comp_mode=1, comp_mask_en=1, comp_init_adv=init)
+    p - 1 below (the load advance when L = 1), the first initialization
+    word of phase p above."""
+    cfg = nm.Config(pat_count=4, shift_len=length, comp_mode=1, comp_mask_en=1,
+                    comp_init_adv=init)
     table, tester = comp_table(cfg, 60 + init)
     stim = nm.generate_stimulus(nm.RunSpec(cfg, 1, tester_in=tester), taps)
     last = cfg.comp_steps - 1
@@ -1038,20 +1040,28 @@ def test_seed_ded_ends_run_as_descriptor(taps):
 # Cube solver
 # =============================================================================
 
-@pytest.mark.parametrize("mask_en,init,length", [(0, 0, 32), (1, 6, 20), (1, 0, 5)])
+@pytest.mark.parametrize("mask_en,init,length", [(0, 0, 32), (1, 0, 20), (1, 6, 20), (1, 0, 5)])
 def test_cube_solver_solutions_hold_on_model(taps, mask_en, init, length):
+    """Below eight initialization advances a few first stimulus bits are
+    constant, so a cube may have no solution; the mask code must never be
+    the reason."""
     import cube_solver as cs
     cfg = nm.Config(pat_count=1, shift_len=length, comp_mode=1, comp_mask_en=mask_en,
                     comp_init_adv=init)
     cmap = cs.CompressionMap(taps, cfg)
     assert cmap.num_vars == 8 * cfg.comp_steps
     rng = random.Random(length)
+    solved = 0
     for _ in range(10):
         cube = cs.random_cube(rng, cfg, cs.care_count(cfg))
         first, last = rng.getrandbits(8), rng.getrandbits(8)
         fixed = cs.code_variables(cfg, first, last) if mask_en else None
         tester = cmap.solve(cube, fixed, rng)
-        assert tester is not None and len(tester) == cfg.comp_steps
+        if tester is None:
+            assert cfg.init_advances < 8 and cmap.solve(cube) is None
+            continue
+        solved += 1
+        assert len(tester) == cfg.comp_steps
         assert cs.care_bits_hold(cs.model_stimulus(taps, cfg, tester), cube)
         if mask_en:
             assert tester[0] & 0xC0 == first & 0xC0
@@ -1060,6 +1070,7 @@ def test_cube_solver_solutions_hold_on_model(taps, mask_en, init, length):
         channel, edge, value = cube[0]
         assert not cs.care_bits_hold(cs.model_stimulus(taps, cfg, tester),
                                      [(channel, edge, value ^ 1)])
+    assert solved >= 8
 
 
 def test_cube_solver_fixes_only_read_code_bits(taps):

@@ -439,12 +439,13 @@ task automatic comp_check_timing(input string tag);
     fail($sformatf("%s: strobe in the pulse cycle of the session's last shift edge", tag));
   end
 
-  // the first pattern's initialization advances before its first edge
+  // the first pattern's initialization advances and its load advance
   early = 0;
   foreach (comp_strobe_at[c]) begin
     if (c < comp_edge_at[0] - 1) early++;
   end
-  expect_eq($sformatf("%s: strobes before the first shift edge", tag), 64'(early), 64'(init));
+  expect_eq($sformatf("%s: strobes before the first shift edge", tag), 64'(early),
+            64'(init + 1));
   expect_eq($sformatf("%s: strobes N cycles apart, off", tag), 64'(comp_gaps_off), 64'(0));
   expect_eq($sformatf("%s: strobes timed", tag), 64'(comp_strobes_timed),
             64'((comp_pat_count + 1) * comp_steps_expected));
