@@ -106,7 +106,11 @@ $(TB_OUT):
 # ============================================================================
 # Scan fixture and model cases
 # ============================================================================
-$(TB_OUT)/%/expected.hex: dv/tests/cases/%.yaml $(MODEL_RUN) $(FIXTURE_OUT)/cut_scan.v
+# The cases follow the model and the tap table as well as the case file
+TB_MODEL_SRCS := $(MODEL_RUN) $(addprefix dv/model/,nsn_model.py cube_solver.py otp_image.py \
+                   cut_sim.py nsn_taps.json)
+
+$(TB_OUT)/%/expected.hex: dv/tests/cases/%.yaml $(TB_MODEL_SRCS) $(FIXTURE_OUT)/cut_scan.v
 	mkdir -p $(TB_OUT)/$*
 	$(PYTHON) $(MODEL_RUN) $* --out $(TB_OUT)/$* > $(TB_OUT)/$*/model.log 2>&1 || \
 	  { tail -20 $(TB_OUT)/$*/model.log; exit 1; }
