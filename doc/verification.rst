@@ -98,6 +98,11 @@ comp_*, mask_*          compression entry, solved cubes at the chain inputs,
                         tester outputs with failing and X chains, mask codes,
                         mask records at their patterns, double-bit error in a
                         mask record
+comp_period_n*          compression pattern period against (L + 8) x N,
+                        window, strobe spacing and scan-enable rise against
+                        the model, with and without the mask code
+comp_mask_i1, _i2       every mask-code kind at one and two initialization
+                        advances, a stretched window at two
 ======================= =====================================================
 
 4 Proofs
@@ -122,7 +127,9 @@ toggle          channel toggling within 2 points of the budget over 1,000
                 patterns, and the group cap
 faultcov        collapsed stuck-at coverage of the key-on run on the fixture
                 against 95 percent
-encode          encoding success of random cubes against 98 percent
+encode          encoding success of random cubes against 98 percent at the
+                fixture's shift length, with and without the mask code
+encode-512      the same at L = 512
 coverage        RTL line and branch coverage against 90 percent
 synth           setup slack at the slow corner at 2,604 ps
 =============== ==============================================================

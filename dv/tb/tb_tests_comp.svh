@@ -293,8 +293,12 @@ longint unsigned comp_gap_min = '1;
 longint unsigned comp_gap_max = 0;
 int unsigned     comp_gaps_off = 0;
 int unsigned     comp_timing_divide = 0;
+longint unsigned comp_se_rise_at     [COMP_MAX_PATTERNS + 1];
+int unsigned     comp_se_rises = 0;
+logic            comp_se_q = 1'b0;
 
 always @(posedge test_mode) begin
+  comp_se_rises      = 0;
   comp_edges_timed   = 0;
   comp_strobes_timed = 0;
   comp_gap_min       = '1;
@@ -312,6 +316,11 @@ always @(posedge clk) begin
 end
 
 always @(negedge clk) begin
+  if (test_mode === 1'b1 && scan_en[0] === 1'b1 && comp_se_q !== 1'b1) begin
+    if (comp_se_rises <= COMP_MAX_PATTERNS) comp_se_rise_at[comp_se_rises] = cycle;
+    comp_se_rises++;
+  end
+  comp_se_q = (test_mode === 1'b1) ? scan_en[0] : 1'b0;
   if (test_mode === 1'b1 && tester_strobe === 1'b1) begin
     if (comp_strobes_timed == 0) begin
       comp_strobe_first = cycle;
@@ -422,6 +431,19 @@ task automatic comp_check_timing(input string tag);
         fail($sformatf("%s: window before shift phase %0d is %0d cycles, model %0d", tag,
                        p + 1, window, comp_window_expected));
       end
+    end
+  end
+
+  // scan enable rises with the load advance, N - 1 cycles before the pulse
+  expect_eq($sformatf("%s: scan enable rises", tag), 64'(comp_se_rises),
+            64'(comp_pat_count + 1));
+  for (int unsigned p = 0; p <= comp_pat_count && p < comp_se_rises; p++) begin
+    if (comp_se_rise_at[p] != comp_edge_at[p*L] - comp_timing_divide) begin
+      fail($sformatf("%s: scan enable rises %0d cycles before the pulse cycle of shift phase %0d, expected %0d",
+                     tag, comp_edge_at[p*L] - 1 - comp_se_rise_at[p], p,
+                     comp_timing_divide - 1));
+    end else if (!comp_strobe_at.exists(comp_se_rise_at[p] - 1)) begin
+      fail($sformatf("%s: no strobe before the load advance of shift phase %0d", tag, p));
     end
   end
 
