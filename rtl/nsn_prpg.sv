@@ -28,18 +28,24 @@ module nsn_prpg
     output logic      [   WIDTH-1:0] o_ring
 );
 
+  localparam int unsigned STAGE_W = $clog2(WIDTH);
+
   // ==========================================================================
   // Tables for the chosen width
   // ==========================================================================
-  logic        [WIDTH-1:0] feedback_mask[   WIDTH];
-  int unsigned             inject_stage [TESTER_W];
+  logic [  WIDTH-1:0] feedback_mask[   WIDTH];
+  logic [STAGE_W-1:0] inject_stage [TESTER_W];
 
   if (WIDTH == 16) begin : g_ring16
     assign feedback_mask = RING16_FB;
-    assign inject_stage  = INJ16_STAGE;
+    for (genvar k = 0; k < TESTER_W; k++) begin : g_inject
+      assign inject_stage[k] = STAGE_W'(INJ16_STAGE[k]);
+    end
   end else begin : g_ring64
     assign feedback_mask = RING64_FB;
-    assign inject_stage  = INJ_STAGE;
+    for (genvar k = 0; k < TESTER_W; k++) begin : g_inject
+      assign inject_stage[k] = STAGE_W'(INJ_STAGE[k]);
+    end
   end
 
   // ==========================================================================
