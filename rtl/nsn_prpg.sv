@@ -14,7 +14,7 @@ module nsn_prpg
     input  logic                     i_adv,           // stimulus advance: ring steps
     input  logic                     i_init_adv,      // compression init advance
     input  logic                     i_reseed,        // ring <= shadow seed, shadow freed
-    input  logic                     i_comp_clear,    // compression: ring <= 0
+    input  logic                     i_comp_clear,    // with i_init_adv: ring cleared first
     input  logic                     i_comp_mode,
     input  logic      [TESTER_W-1:0] i_tester_si,     // registered tester inputs
     // seed stream
@@ -111,12 +111,14 @@ module nsn_prpg
     end
   end
 
+  // The first init advance of a window steps from a cleared ring, which
+  // leaves the injected word alone.
   always_comb begin
     ring_nxt = ring_r;
     if (i_reseed) begin
       ring_nxt = shadow_r.seed[WIDTH-1:0];
-    end else if (i_comp_clear) begin
-      ring_nxt = '0;
+    end else if (i_init_adv && i_comp_clear) begin
+      ring_nxt = inject;
     end else if (i_adv || i_init_adv) begin
       ring_nxt = ring_step;
     end
@@ -148,11 +150,17 @@ module nsn_prpg
 
   logic ring_idle;
 
-  assign ring_idle = !(i_adv || i_init_adv || i_reseed || i_comp_clear);
+  assign ring_idle = !(i_adv || i_init_adv || i_reseed);
 
   // control requests
   a_ctrl_onehot :
-  assert property ($onehot0({i_adv, i_init_adv, i_reseed, i_comp_clear}));
+  assert property ($onehot0({i_adv, i_init_adv, i_reseed}));
+
+  a_clear_on_init :
+  assert property (i_comp_clear |-> i_init_adv && i_comp_mode);
+
+  a_init_comp_only :
+  assert property (i_init_adv |-> i_comp_mode);
 
   a_reseed_valid :
   assert property (i_reseed |-> shadow_valid_r);
@@ -175,6 +183,18 @@ module nsn_prpg
 
   a_inject_idle :
   assert property (!i_comp_mode |-> inject == '0);
+
+  // the clearing init advance leaves the injected word alone
+  a_clear_word :
+  assert property (i_init_adv && i_comp_clear |=> ring_r == $past(inject));
+
+  // every stage of the table inside the ring, each used once
+  for (genvar k = 0; k < TESTER_W; k++) begin : g_stage_check
+    initial begin
+      assert (((WIDTH == 16) ? INJ16_STAGE[k] : INJ_STAGE[k]) < WIDTH)
+      else $fatal(1, "nsn_prpg: injection stage outside the ring");
+    end
+  end
 `endif
 
 endmodule

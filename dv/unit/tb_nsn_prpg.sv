@@ -156,9 +156,10 @@ module tb_nsn_prpg;
       ref_ring64 = ref_shadow.seed;
       ref_ring16 = ref_shadow.seed[15:0];
       ref_shadow_valid = 1'b0;
-    end else if (comp_clear) begin
-      ref_ring64 = '0;
-      ref_ring16 = '0;
+    end else if (init_adv && comp_clear) begin
+      // the clearing init advance steps from an all-zero ring
+      ref_ring64 = step64('0, comp_mode, tester_si);
+      ref_ring16 = step16('0, comp_mode, tester_si);
     end else if (adv || init_adv) begin
       ref_ring64 = step64(ref_ring64, comp_mode, tester_si);
       ref_ring16 = step16(ref_ring16, comp_mode, tester_si);
@@ -279,10 +280,11 @@ module tb_nsn_prpg;
       if (op < 50) begin
         adv = 1'b1;
         hits[0]++;
-      end else if (op < 62) begin
+      end else if (op < 62 && comp_mode) begin
         init_adv = 1'b1;
         hits[1]++;
-      end else if (op < 65) begin
+      end else if (op < 65 && comp_mode) begin
+        init_adv   = 1'b1;
         comp_clear = 1'b1;
         hits[2]++;
       end else if (op < 75 && ref_shadow_valid) begin
@@ -308,6 +310,36 @@ module tb_nsn_prpg;
       if (hits[h] == 0) begin
         errors++;
         $error("tb_nsn_prpg: operation %0d never driven", h);
+      end
+    end
+
+    // clearing init advance: the ring holds the tester word alone, placed
+    // on the injection stages of the table
+    for (int unsigned n = 0; n < 16; n++) begin
+      logic [63:0] word64;
+      logic [15:0] word16;
+      @(negedge clk);
+      idle_inputs();
+      comp_mode = 1'b1;
+      adv       = 1'b1;
+      tester_si = 8'(next_random());
+      tick();
+      @(negedge clk);
+      idle_inputs();
+      init_adv   = 1'b1;
+      comp_clear = 1'b1;
+      tester_si  = (n < 8) ? 8'(1 << n) : 8'(next_random());
+      word64     = '0;
+      word16     = '0;
+      for (int k = 0; k < 8; k++) begin
+        word64[INJ_STAGE[k]]   = word64[INJ_STAGE[k]] ^ tester_si[k];
+        word16[INJ16_STAGE[k]] = word16[INJ16_STAGE[k]] ^ tester_si[k];
+      end
+      tick();
+      if (ring64 !== word64 || ring16 !== word16) begin
+        fail($sformatf(
+             "after the clear %h %h, expected the word alone %h %h", ring64, ring16, word64, word16
+             ));
       end
     end
 
