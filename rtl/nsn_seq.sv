@@ -36,8 +36,8 @@ module nsn_seq
     output logic [      PAT_W-1:0] o_unload_pat,
     input  logic                   i_mask_pending,  // a mask record is held
     input  logic [    CNT16_W-1:0] i_mask_taken,    // mask records taken this run
-    output logic                   o_mask_code_lo,  // mask-code advance, low byte
-    output logic                   o_mask_code_hi,  // mask-code advance, high byte
+    output logic                   o_mask_code_lo,  // mask-code low byte on this step
+    output logic                   o_mask_code_hi,  // mask-code high byte on this step
     // from nsn_misr
     output logic                   o_misr_clear,
     input  logic                   i_ckpt_done,
@@ -49,6 +49,7 @@ module nsn_seq
     output logic                   o_cap_pulse,     // with o_cap_start: 0 settle only
     output logic                   o_cap_abort,     // level, no further pulses start
     input  logic [NUM_DOMAINS-1:0] i_cap_done,      // scan enable rises two edges later
+    output logic                   o_scan_en_hold,  // compression: scan enable kept low
     // to nsn_tpx
     output logic                   o_pat_load,      // load advance of a pattern
     output logic [      PAT_W-1:0] o_pat_idx,
@@ -59,7 +60,7 @@ module nsn_seq
   // Types and constants
   // ==========================================================================
   localparam int unsigned POS_W = 3;
-  localparam int unsigned INIT_W = 5;
+  localparam int unsigned INIT_W = 4;
   localparam int unsigned PEND_W = 2;
 
   typedef enum logic [2:0] {
@@ -89,12 +90,16 @@ module nsn_seq
   logic [INIT_W-1:0] init_total;
   logic              comp;
 
+  // With the mask code, one init advance is taken as two so that the
+  // code word is never the only word in the ring at the load advance.
   always_comb begin
     edge_last  = i_cfg.shift_len - LEN_W'(1);
     comp       = i_cfg.comp_mode;
-    init_total = (i_cfg.comp_init_adv == '0) ? INIT_W'(8) : INIT_W'(i_cfg.comp_init_adv);
-    if (i_cfg.comp_mask_en) begin
-      init_total = init_total + INIT_W'(2);
+    init_total = INIT_W'(i_cfg.comp_init_adv);
+    if (i_cfg.comp_init_adv == '0) begin
+      init_total = INIT_W'(8);
+    end else if (i_cfg.comp_mask_en && (i_cfg.comp_init_adv == INIT_W'(1))) begin
+      init_total = INIT_W'(2);
     end
   end
 
@@ -127,6 +132,8 @@ module nsn_seq
   logic                     abort_nxt;
   logic                     final_seen_r;
   logic                     final_seen_nxt;
+  logic                     se_hold_r;
+  logic                     se_hold_nxt;
 
   // Registered outputs
   logic                     adv_r;
@@ -182,6 +189,7 @@ module nsn_seq
   logic                     pos_wrap;
   logic                     ckpt_phase;
   logic                     last_phase;
+  logic                     last_stim;
   logic                     cap_ready;
   logic                     seed_ok;
   logic                     reseed_hit;
@@ -199,6 +207,8 @@ module nsn_seq
     pos_wrap   = (pos_r == pos_last_r);
     ckpt_phase = (i_cfg.ckpt_interval != '0) && (ckpt_phase_r == '0) && (phase_r != '0);
     last_phase = (phase_r == i_cfg.pat_count);
+    // Last stimulus advance of a shift phase that a window follows
+    last_stim  = comp && i_cfg.comp_mask_en && !last_phase;
     cap_ready  = &(cap_seen_r | i_cap_done);
 
     // Reseed records apply from pattern 1 on, in LBIST mode only
@@ -236,6 +246,7 @@ module nsn_seq
     cap_win_nxt      = cap_win_r;
     abort_nxt        = abort_r | i_abort;
     final_seen_nxt   = final_seen_r | i_final_done;
+    se_hold_nxt      = se_hold_r;
 
     adv_nxt          = 1'b0;
     init_adv_nxt     = 1'b0;
@@ -291,28 +302,37 @@ module nsn_seq
           cap_start_nxt = 1'b1;
           cap_win_nxt   = 1'b0;
           cap_seen_nxt  = '0;
-          init_left_nxt = comp ? init_total : '0;
-          pos_nxt       = POS_W'(1);
           pos_last_nxt  = period_last(i_div);
+          // Compression: the seed cycle is cycle 0 of the first window
+          if (comp) begin
+            init_left_nxt = init_total;
+            pos_nxt       = '0;
+            strobe_nxt    = 1'b1;
+          end else begin
+            init_left_nxt = '0;
+            pos_nxt       = POS_W'(1);
+          end
         end
       end
 
       // ----------------------------------------------------------------------
       // Capture or settle window, compression preparation alongside
       ST_WIN: begin
-        if (cap_start_r) begin
-          comp_clear_nxt = comp;
-        end
-
-        // The first two init advances carry the mask code, low byte first
+        // Init advances in the advance slots. Only the first window of a
+        // session issues its clearing one here.
         if (comp && (pos_r == '0) && (init_left_r != '0)) begin
-          init_adv_nxt  = 1'b1;
-          init_left_nxt = init_left_r - INIT_W'(1);
-          code_lo_nxt   = i_cfg.comp_mask_en && (init_left_r == init_total);
-          code_hi_nxt   = i_cfg.comp_mask_en && (init_left_r == init_total - INIT_W'(1));
+          init_adv_nxt   = 1'b1;
+          init_left_nxt  = init_left_r - INIT_W'(1);
+          comp_clear_nxt = (init_left_r == init_total);
+          code_hi_nxt    = i_cfg.comp_mask_en && (init_left_r == init_total);
         end
         if (comp && pos_wrap && (init_left_r != '0)) begin
           strobe_nxt = 1'b1;
+        end
+
+        // Scan enable of the finished capture sequence waits for the load
+        if (comp && (|i_cap_done)) begin
+          se_hold_nxt = 1'b1;
         end
 
         if (cap_win_r && cap_ready && !(&cap_seen_r)) begin
@@ -343,7 +363,10 @@ module nsn_seq
           adv_nxt      = 1'b1;
           pat_load_nxt = 1'b1;
           pat_idx_nxt  = phase_r;
-          shift_en_nxt = 1'b1;
+          se_hold_nxt  = 1'b0;
+          // Compression at N > 2 leaves idle cycles before the first pulse
+          shift_en_nxt = !comp || (pos_last_r == POS_W'(1));
+          code_lo_nxt  = last_stim && (edge_last == '0);
         end
       end
 
@@ -355,11 +378,15 @@ module nsn_seq
           done_nxt    = 1'b1;
           aborted_nxt = 1'b1;
         end else begin
-          state_nxt    = ST_SHIFT;
-          edge_nxt     = '0;
-          pos_nxt      = '0;
-          pos_last_nxt = period_last(i_div);
-          strobe_nxt   = comp && (edge_last != '0);
+          state_nxt = ST_SHIFT;
+          edge_nxt  = '0;
+          // Compression keeps the slot grid of the window
+          if (comp) begin
+            strobe_nxt = pos_wrap && !(last_phase && (edge_last == '0));
+          end else begin
+            pos_nxt      = '0;
+            pos_last_nxt = period_last(i_div);
+          end
         end
       end
 
@@ -386,13 +413,18 @@ module nsn_seq
                 cap_pulse_nxt = 1'b1;
                 cap_win_nxt = 1'b1;
                 cap_seen_nxt = '0;
-                init_left_nxt = comp ? init_total : '0;
                 phase_nxt = phase_r + PAT_W'(1);
                 ckpt_phase_nxt = (ckpt_phase_r == i_cfg.ckpt_interval - CNT16_W'(1))
                                  ? '0 : ckpt_phase_r + CNT16_W'(1);
+                // Compression: the clearing init advance takes this slot
+                init_adv_nxt = comp;
+                comp_clear_nxt = comp;
+                code_hi_nxt = comp && i_cfg.comp_mask_en;
+                init_left_nxt = comp ? init_total - INIT_W'(1) : '0;
               end
             end else begin
-              adv_nxt = 1'b1;
+              adv_nxt     = 1'b1;
+              code_lo_nxt = last_stim && (edge_r == edge_last - LEN_W'(1));
             end
           end
 
@@ -401,7 +433,7 @@ module nsn_seq
             shift_en_nxt = 1'b1;
           end
           if (shift_en_r && pos_wrap) begin
-            strobe_nxt = comp && (edge_r != edge_last);
+            strobe_nxt = comp && !(last_phase && (edge_r == edge_last));
           end
         end
       end
@@ -443,6 +475,11 @@ module nsn_seq
       abort_nxt    = 1'b0;
       pat_done_nxt = '0;
     end
+
+    // Scan enable is held only while a compression window waits for its load
+    if ((state_nxt != ST_WIN) && (state_nxt != ST_PREP)) begin
+      se_hold_nxt = 1'b0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -460,6 +497,7 @@ module nsn_seq
       cap_win_r      <= 1'b0;
       abort_r        <= 1'b0;
       final_seen_r   <= 1'b0;
+      se_hold_r      <= 1'b0;
       adv_r          <= 1'b0;
       init_adv_r     <= 1'b0;
       reseed_r       <= 1'b0;
@@ -497,6 +535,7 @@ module nsn_seq
       cap_win_r      <= cap_win_nxt;
       abort_r        <= abort_nxt;
       final_seen_r   <= final_seen_nxt;
+      se_hold_r      <= se_hold_nxt;
       adv_r          <= adv_nxt;
       init_adv_r     <= init_adv_nxt;
       reseed_r       <= reseed_nxt;
@@ -547,6 +586,7 @@ module nsn_seq
   assign o_cap_start     = cap_start_r;
   assign o_cap_pulse     = cap_pulse_r;
   assign o_cap_abort     = stop_now;
+  assign o_scan_en_hold  = se_hold_r;
   assign o_pat_load      = pat_load_r;
   assign o_pat_idx       = pat_idx_r;
   assign o_tester_strobe = strobe_r;
@@ -556,18 +596,15 @@ module nsn_seq
   // ==========================================================================
 `ifndef SYNTHESIS
   localparam int unsigned GAP_W = 10;
-  localparam int unsigned CODE_STEP_W = 2;
 
-  logic [        LEN_W:0] adv_count_r;
-  logic [        LEN_W:0] edge_count_r;
-  logic [      GAP_W-1:0] gap_cycles_r;
-  logic                   stall_r;
-  logic                   default_timing;
-  logic                   strobe_q_r;
-  logic                   shadow_q_r;
-  logic                   swap_armed_r;
-  logic [CODE_STEP_W-1:0] code_steps_r;
-  logic [CODE_STEP_W-1:0] code_steps_exp;
+  logic [  LEN_W:0] adv_count_r;
+  logic [  LEN_W:0] edge_count_r;
+  logic [GAP_W-1:0] gap_cycles_r;
+  logic             stall_r;
+  logic             default_timing;
+  logic             strobe_q_r;
+  logic             shadow_q_r;
+  logic             swap_armed_r;
 
   always_ff @(posedge i_clk) begin
     strobe_q_r <= o_tester_strobe;
@@ -604,26 +641,88 @@ module nsn_seq
     end
   end
 
-  // Mask swap of each unload and mask-code advances of each window
+  // Mask swap of each unload
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       swap_armed_r <= 1'b0;
-      code_steps_r <= '0;
     end else begin
       if (i_start || (o_sample && !o_adv)) begin
         swap_armed_r <= 1'b0;
       end else if (o_mask_swap) begin
         swap_armed_r <= 1'b1;
       end
-      if (i_start || o_pat_load) begin
-        code_steps_r <= '0;
-      end else if (o_mask_code_lo || o_mask_code_hi) begin
-        code_steps_r <= code_steps_r + 1'b1;
-      end
     end
   end
 
-  assign code_steps_exp = (comp && i_cfg.comp_mask_en) ? CODE_STEP_W'(2) : '0;
+  // Compression grid observers
+  logic             ring_step;
+  logic             stretch_now;
+  logic [GAP_W-1:0] period_n;
+  logic [GAP_W-1:0] window_exp;
+  logic [GAP_W-1:0] step_gap_r;
+  logic [GAP_W-1:0] seed_gap_r;
+  logic             step_seen_r;
+  logic             stretch_r;
+  logic             div_moved_r;
+  div_e             div_q_r;
+  logic             lo_armed_r;
+  logic [ INIT_W:0] inits_r;
+
+  assign ring_step   = o_adv || o_init_adv;
+  assign period_n    = GAP_W'(period_last(i_div)) + GAP_W'(1);
+  assign window_exp  = GAP_W'(init_total + 1'b1) * period_n;
+  // Load slot of the window reached while the window still waits
+  assign stretch_now = comp && (state_r == ST_WIN) && grid_ok && !load_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_gap_r  <= '0;
+      seed_gap_r  <= '0;
+      step_seen_r <= 1'b0;
+      stretch_r   <= 1'b0;
+      div_moved_r <= 1'b0;
+      div_q_r     <= DIV_2;
+      lo_armed_r  <= 1'b0;
+      inits_r     <= '0;
+    end else begin
+      div_q_r <= i_div;
+      if (ring_step) begin
+        step_gap_r <= GAP_W'(1);
+      end else if (step_gap_r != '1) begin
+        step_gap_r <= step_gap_r + 1'b1;
+      end
+      if (o_reseed) begin
+        seed_gap_r <= GAP_W'(1);
+      end else if (seed_gap_r != '1) begin
+        seed_gap_r <= seed_gap_r + 1'b1;
+      end
+      if (i_start) begin
+        step_seen_r <= 1'b0;
+      end else if (ring_step) begin
+        step_seen_r <= 1'b1;
+      end
+      if (o_cap_start) begin
+        stretch_r <= 1'b0;
+      end else if (stretch_now) begin
+        stretch_r <= 1'b1;
+      end
+      if (ring_step || i_start) begin
+        div_moved_r <= 1'b0;
+      end else if (i_div != div_q_r) begin
+        div_moved_r <= 1'b1;
+      end
+      if (i_start || o_comp_clear) begin
+        lo_armed_r <= 1'b0;
+      end else if (o_mask_code_lo) begin
+        lo_armed_r <= 1'b1;
+      end
+      if (o_comp_clear) begin
+        inits_r <= (INIT_W + 1)'(1);
+      end else if (o_init_adv) begin
+        inits_r <= inits_r + 1'b1;
+      end
+    end
+  end
 
   // N = 2, pre_settle 2, gap 1, post_settle 2, double pulses, LBIST
   assign default_timing = !comp && (i_div == DIV_2) && (i_cfg.pre_settle == 4'd2)
@@ -652,9 +751,9 @@ module nsn_seq
   a_adv_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_adv && o_init_adv));
 
-  a_clear_alone :
+  a_clear_with_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_comp_clear |-> !o_adv && !o_init_adv && !o_reseed);
+    o_comp_clear |-> o_init_adv && !o_adv && !o_reseed && comp);
 
   a_reseed_from_shadow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_reseed |-> shadow_q_r);
@@ -708,20 +807,59 @@ module nsn_seq
   a_swap_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mask_swap |-> !swap_armed_r);
 
-  // Mask code: low byte then high byte on the first two init advances
-  a_code_on_init :
+  // Compression: every ring step one shift period after the last, a later
+  // slot only for the load advance of a stretched window
+  a_step_grid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_mask_code_lo || o_mask_code_hi) |-> o_init_adv && comp && i_cfg.comp_mask_en);
+    comp && ring_step && step_seen_r && !div_moved_r
+    |-> ((step_gap_r & (period_n - 1'b1)) == '0)
+        && ((step_gap_r == period_n) || (o_pat_load && stretch_r)));
 
-  a_code_lo_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mask_code_lo |-> code_steps_r == '0);
-
-  a_code_hi_second :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mask_code_hi |-> code_steps_r == CODE_STEP_W'(1));
-
-  a_code_twice :
+  // Compression window of exactly (I + 1)N when not stretched
+  a_comp_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_pat_load |-> code_steps_r == code_steps_exp);
+    comp && o_shift_edge && (edge_count_r == '0) && (phase_r != '0) && !stretch_r
+    && !div_moved_r |-> gap_cycles_r + 1'b1 == window_exp);
+
+  a_comp_first_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    comp && o_shift_edge && (edge_count_r == '0) && (phase_r == '0) && !stretch_r
+    && !div_moved_r |-> seed_gap_r == window_exp);
+
+  // Init advances of the window, the clearing one first
+  a_init_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    comp && o_pat_load |-> inits_r == (INIT_W + 1)'(init_total));
+
+  a_two_inits_with_code :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    comp && i_cfg.comp_mask_en |-> init_total >= INIT_W'(2));
+
+  // Mask code: low byte on the last stimulus advance, high byte on the clear
+  a_code_hi_on_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mask_code_hi |-> o_comp_clear && i_cfg.comp_mask_en);
+
+  a_code_hi_every_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_comp_clear && i_cfg.comp_mask_en |-> o_mask_code_hi);
+
+  a_code_lo_on_stimulus :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mask_code_lo |-> o_adv && comp && i_cfg.comp_mask_en && !lo_armed_r);
+
+  a_code_lo_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    lo_armed_r && ring_step |-> o_comp_clear);
+
+  a_code_lo_before_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_comp_clear && i_cfg.comp_mask_en && (phase_r != '0) |-> lo_armed_r);
+
+  // Scan enable held only in a compression window
+  a_hold_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_scan_en_hold |-> comp && ((state_r == ST_WIN) || (state_r == ST_PREP)));
 
   a_sample_flags :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

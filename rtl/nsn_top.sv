@@ -288,6 +288,8 @@ module nsn_top
   logic                         cap_start;
   logic                         cap_pulse;
   logic       [NUM_DOMAINS-1:0] cap_done;
+  logic       [NUM_DOMAINS-1:0] occ_scan_en;
+  logic                         scan_en_hold;
   logic                         pat_load;
   logic       [      PAT_W-1:0] pat_idx;
 
@@ -580,6 +582,7 @@ module nsn_top
       .o_cap_pulse    (cap_pulse),
       .o_cap_abort    (cap_abort),
       .i_cap_done     (cap_done),
+      .o_scan_en_hold (scan_en_hold),
       .o_pat_load     (pat_load),
       .o_pat_idx      (pat_idx),
       .o_tester_strobe(o_tester_strobe)
@@ -688,10 +691,14 @@ module nsn_top
         .i_cap_pulse(cap_pulse),
         .i_abort    (cap_abort),
         .o_cap_done (cap_done[d]),
-        .o_scan_en  (o_scan_en[d]),
+        .o_scan_en  (occ_scan_en[d]),
         .o_cut_clk  (o_cut_clk[d])
     );
   end
+
+  // A compression window keeps scan enable low past post_settle until the
+  // load advance, which sits on the shift-period grid.
+  assign o_scan_en = occ_scan_en & ~{NUM_DOMAINS{scan_en_hold}};
 
   // ==========================================================================
   // Test points and X-bounding

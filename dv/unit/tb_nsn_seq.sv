@@ -91,6 +91,8 @@ module tb_nsn_seq;
   logic [      PAT_W-1:0] pat_idx;
   logic                   strobe;
   logic [NUM_DOMAINS-1:0] scan_en;
+  logic [NUM_DOMAINS-1:0] occ_scan_en;
+  logic                   scan_en_hold;
   logic [NUM_DOMAINS-1:0] cut_clk;
 
   nsn_seq u_seq (
@@ -130,6 +132,7 @@ module tb_nsn_seq;
       .o_cap_pulse    (cap_pulse),
       .o_cap_abort    (cap_abort),
       .i_cap_done     (cap_done),
+      .o_scan_en_hold (scan_en_hold),
       .o_pat_load     (pat_load),
       .o_pat_idx      (pat_idx),
       .o_tester_strobe(strobe)
@@ -148,10 +151,13 @@ module tb_nsn_seq;
         .i_cap_pulse(cap_pulse),
         .i_abort    (cap_abort),
         .o_cap_done (cap_done[d]),
-        .o_scan_en  (scan_en[d]),
+        .o_scan_en  (occ_scan_en[d]),
         .o_cut_clk  (cut_clk[d])
     );
   end
+
+  // Scan enable at the pins, as gated in the top
+  assign scan_en = occ_scan_en & ~{NUM_DOMAINS{scan_en_hold}};
 
   // Test points and bounding, fed by a ring that changes every cycle
   logic [      RING_W-1:0] ring;
@@ -368,10 +374,11 @@ module tb_nsn_seq;
   int exp_pat_done;
 
   // Table values
-  int np                                                                [NUM_DOMAINS];
-  int first                                                             [NUM_DOMAINS];
+  int np                                                                 [NUM_DOMAINS];
+  int first                                                              [NUM_DOMAINS];
   int rise_cap;
   int rise_settle;
+  int rise_first;  // compression: settle-only window from the seed cycle
   int init_total;
 
   task automatic compute_table();
@@ -395,8 +402,9 @@ module tb_nsn_seq;
     end
     rise_cap    = t + post;
     rise_settle = 2 + pre + post;
+    rise_first  = 1 + pre + post;
     init_total  = (cfg.comp_init_adv == 0) ? 8 : int'(cfg.comp_init_adv);
-    if (cfg.comp_mask_en) init_total = init_total + 2;
+    if (cfg.comp_mask_en && init_total == 1) init_total = 2;
   endtask
 
   function automatic int div_n(div_e sel);
@@ -418,10 +426,15 @@ module tb_nsn_seq;
   int   win_start;  // cycle 0 of the current window
   bit   win_capture;  // window with capture pulses
   bit   in_window;
-  int   win_caps                                                   [NUM_DOMAINS];
+  int   win_caps                                                     [NUM_DOMAINS];
   int   win_clears;
   int   win_inits;
   int   win_codes;
+  int   phase_lo_codes;  // low code bytes in the current shift phase
+  int   last_step_cycle;
+  int   comp_windows;  // windows measured against (I + 1)N
+  int   comp_stretched;  // windows whose load moved to a later slot
+  int   comp_window_len;  // last window measured, compression
   int   swap_cycle;
   int   mask_waits;
   int   mask_checks;
@@ -439,8 +452,8 @@ module tb_nsn_seq;
   int   abort_cycle;
   int   window_len_max;
   int   phase_edges_total;
-  bit   prev_scan_en                                               [NUM_DOMAINS];
-  int   prev_rises                                                 [NUM_DOMAINS];
+  bit   prev_scan_en                                                 [NUM_DOMAINS];
+  int   prev_rises                                                   [NUM_DOMAINS];
   bit   prev_strobe;
   bit   prev_shift_edge;
   bit   done_seen;
@@ -478,6 +491,11 @@ module tb_nsn_seq;
     win_clears        = 0;
     win_inits         = 0;
     win_codes         = 0;
+    phase_lo_codes    = 0;
+    last_step_cycle   = -1000;
+    comp_windows      = 0;
+    comp_stretched    = 0;
+    comp_window_len   = 0;
     swap_cycle        = -1000;
     mask_waits        = 0;
     mask_checks       = 0;
@@ -492,12 +510,18 @@ module tb_nsn_seq;
     errors++;
   endfunction
 
-  // Compression: cycle of the load advance in a window
+  // Compression: the load advance takes slot 1 + I x N, or the first later
+  // slot 1 + k x N at or after the cycle scan enable would rise in LBIST mode
   function automatic int comp_load_cycle(int rise, int n);
     int c;
-    c = 1 + (init_total + 1) * n;
+    c = 1 + init_total * n;
     while (c < rise) c = c + n;
     return c;
+  endfunction
+
+  // Cycle at which scan enable returns in the current window
+  function automatic int se_rise_cycle(int rise, int n);
+    return cfg.comp_mode ? comp_load_cycle(rise, n) : rise;
   endfunction
 
   // Test-point phase by counting the bounds reached
@@ -569,8 +593,22 @@ module tb_nsn_seq;
           fail("shift edge before the first load advance");
         end
         if (edges == 0) begin
-          if ((mcyc - 1) != load_cycle + 1) begin
+          // compression keeps the slot grid: the pulse ends the load's period
+          if ((mcyc - 1) != load_cycle + (cfg.comp_mode ? period_div - 1 : 1)) begin
             fail($sformatf("first edge %0d cycles after the load advance", mcyc - 1 - load_cycle));
+          end
+          if (cfg.comp_mode) begin
+            comp_window_len = (mcyc - 1) - win_start;
+            if (exact && comp_window_len != comp_load_cycle(
+                    (phase > 0) ? rise_cap : rise_first, period_div
+                ) + period_div - 1) begin
+              fail($sformatf("compression window of %0d cycles", comp_window_len));
+            end
+            if (comp_window_len == (init_total + 1) * period_div) begin
+              comp_windows++;
+            end else begin
+              comp_stretched++;
+            end
           end
           if (ckpt_open && (ckpt_done_cycle <= ckpt_mark_cycle
               || ckpt_done_cycle >= mcyc - 1)) begin
@@ -631,7 +669,8 @@ module tb_nsn_seq;
       // Outputs of this cycle
       // ------------------------------------------------------------------
       wc   = mcyc - win_start;
-      rise = win_capture ? rise_cap : rise_settle;
+      rise = win_capture ? rise_cap : (cfg.comp_mode ? rise_first : rise_settle);
+      rise = se_rise_cycle(rise, period_div);
 
       if (in_window && wc <= rise + 1) begin
         for (int d = 0; d < NUM_DOMAINS; d++) begin
@@ -648,42 +687,61 @@ module tb_nsn_seq;
         reseed_cycle = mcyc;
         reseed_pat   = int'(shadow_pat);
         if (phase < 0 && shadow_pat == 0) begin
-          // initial seed opens the settle window, cycle 1 is the reseed
+          // initial seed opens the settle window, cycle 1 is the reseed in
+          // LBIST mode and cycle 0 in compression mode
           in_window   = 1'b1;
           win_capture = 1'b0;
-          win_start   = mcyc - 1;
+          win_start   = cfg.comp_mode ? mcyc : mcyc - 1;
           win_clears  = 0;
           win_inits   = 0;
           win_codes   = 0;
         end
       end
 
+      // the clear comes with the first init advance, in window cycle 1
       if (comp_clear) begin
         win_clears++;
-        if (wc != 2) fail($sformatf("compression clear at window cycle %0d", wc));
+        if (wc != 1) fail($sformatf("compression clear at window cycle %0d", wc));
+        if (!init_adv) fail("compression clear without an init advance");
       end
 
       if (init_adv) begin
         win_inits++;
         if (!cfg.comp_mode) fail("init advance in LBIST mode");
-        if (wc != 1 + win_inits * period_div) begin
+        if (!in_window) fail("init advance outside a window");
+        if (wc != 1 + (win_inits - 1) * period_div) begin
           fail($sformatf("init advance %0d at window cycle %0d", win_inits, wc));
         end
+        if (win_inits == 1 && !comp_clear) fail("first init advance without the clear");
       end
 
-      // mask code on the first two init advances of the window
-      if (mask_code_lo || mask_code_hi) begin
+      // high mask-code byte on the clearing init advance
+      if (mask_code_hi) begin
         win_codes++;
-        if (!(cfg.comp_mode && cfg.comp_mask_en)) fail("mask-code advance without comp_mask_en");
-        if (!init_adv) fail("mask-code advance without an init advance");
-        if (mask_code_lo && mask_code_hi) fail("both mask-code bytes at once");
-        if (mask_code_lo && win_inits != 1) fail("low mask-code byte not on init advance 1");
-        if (mask_code_hi && win_inits != 2) fail("high mask-code byte not on init advance 2");
+        if (!(cfg.comp_mode && cfg.comp_mask_en)) fail("mask-code byte without comp_mask_en");
+        if (!(init_adv && comp_clear)) fail("high mask-code byte not on the clearing init advance");
+        if (mask_code_lo) fail("both mask-code bytes at once");
       end
 
+      // Compression: a strobe ahead of every ring step and nowhere else, and
+      // every ring step one shift period after the last
       if (cfg.comp_mode) begin
         if (prev_strobe != (adv || init_adv)) begin
           fail($sformatf("strobe %0b ahead of ring step %0b", prev_strobe, adv || init_adv));
+        end
+        if (adv || init_adv) begin
+          if (last_step_cycle >= 0 && soft_shifts == 0) begin
+            // only the load advance of a stretched window may take a later slot
+            if (mcyc - last_step_cycle != period_div
+                && !(pat_load && wc > 1 + init_total * period_div
+                     && (mcyc - last_step_cycle) % period_div == 0)) begin
+              fail(
+                  $sformatf(
+                  "ring step %0d cycles after the last, N = %0d", mcyc - last_step_cycle, period_div
+                  ));
+            end
+          end
+          last_step_cycle = mcyc;
         end
       end else if (strobe) begin
         fail("tester strobe in LBIST mode");
@@ -706,9 +764,12 @@ module tb_nsn_seq;
                  ));
           end
         end
+        if (cfg.comp_mode && ((wc - 1) % period_div != 0 || wc < 1 + init_total * period_div)) begin
+          fail($sformatf("compression load advance off the slot grid, window cycle %0d", wc));
+        end
         if (exact) begin
           if (cfg.comp_mode) begin
-            if (wc != comp_load_cycle(rise, period_div)) begin
+            if (wc != rise) begin
               fail($sformatf(
                    "compression load advance at window cycle %0d, expected %0d",
                    wc,
@@ -723,8 +784,11 @@ module tb_nsn_seq;
         end else if (wc < rise) begin
           fail("load advance before scan enable returned");
         end
-        if (win_codes != ((cfg.comp_mode && cfg.comp_mask_en) ? 2 : 0)) begin
-          fail($sformatf("%0d mask-code advances before the load advance", win_codes));
+        if (win_codes != ((cfg.comp_mode && cfg.comp_mask_en) ? 1 : 0)) begin
+          fail($sformatf("%0d high mask-code bytes in the window", win_codes));
+        end
+        if (phase >= 0 && phase_lo_codes != ((cfg.comp_mode && cfg.comp_mask_en) ? 1 : 0)) begin
+          fail($sformatf("%0d low mask-code bytes in shift phase %0d", phase_lo_codes, phase));
         end
         if (win_capture && swap_cycle != mcyc - 1) begin
           fail("mask swap not in the cycle before the load advance");
@@ -747,15 +811,27 @@ module tb_nsn_seq;
         if (reseed_cycle == mcyc - 1 && phase >= 0 && reseed_pat != phase + 1) begin
           fail($sformatf("reseed of record %0d at load of %0d", reseed_pat, phase + 1));
         end
-        phase      = phase + 1;
-        edges      = 0;
-        samples    = 0;
-        advs       = 1;
-        load_cycle = mcyc;
-        in_window  = 1'b0;
+        phase          = phase + 1;
+        edges          = 0;
+        samples        = 0;
+        advs           = 1;
+        load_cycle     = mcyc;
+        in_window      = 1'b0;
+        phase_lo_codes = 0;
       end else if (adv) begin
         advs++;
         if (mcyc != last_edge_cycle + 1) fail("stimulus advance outside an advance cycle");
+      end
+
+      // low mask-code byte on the last stimulus advance of a shift phase
+      // that a window follows
+      if (mask_code_lo) begin
+        phase_lo_codes++;
+        if (!(cfg.comp_mode && cfg.comp_mask_en)) fail("mask-code byte without comp_mask_en");
+        if (!adv) fail("low mask-code byte without a stimulus advance");
+        if (advs != exp_len || phase >= exp_pat) begin
+          fail($sformatf("low mask-code byte on stimulus advance %0d of phase %0d", advs, phase));
+        end
       end
 
       if (sample) begin
@@ -1046,6 +1122,29 @@ module tb_nsn_seq;
     if (window_len_max > 9 * div_n(d)) fail("default window longer than 9N");
   endtask
 
+  // Compression run with an exact table. Every window is checked against
+  // the slot rule; win_len is the expected length of the unstretched ones
+  // and stretched the number of windows that must be longer.
+  task automatic test_comp(input string name, input cfg_t c, input int win_len,
+                           input int stretched);
+    setup(c, c.div_sel);
+    run_test(name);
+    $display("tb_nsn_seq: %s N=%0d I=%0d window %0d cycles, %0d at (I + 1)N, %0d stretched", name,
+             exp_n, init_total, comp_window_len, comp_windows, comp_stretched);
+    if ((init_total + 1) * exp_n != win_len && stretched == 0) begin
+      fail($sformatf("%s: test expects %0d cycles, not (I + 1)N", name, win_len));
+    end
+    if (comp_stretched != stretched) begin
+      fail($sformatf("%s: %0d windows stretched, expected %0d", name, comp_stretched, stretched));
+    end
+    if (comp_windows + comp_stretched != exp_pat + 1) begin
+      fail($sformatf("%s: %0d windows measured", name, comp_windows + comp_stretched));
+    end
+    if (comp_window_len != win_len) begin
+      fail($sformatf("%s: window %0d cycles, expected %0d", name, comp_window_len, win_len));
+    end
+  endtask
+
   initial begin
     cfg       = '0;
     run       = 1'b0;
@@ -1129,22 +1228,105 @@ module tb_nsn_seq;
       run_test("soft_start");
     end
 
-    // Compression with mask codes and three init advances
+    // Compression at the default window settings: exactly 9N, with and
+    // without the mask code
+    for (int m = 0; m < 2; m++) begin
+      for (int k = 0; k < 3; k++) begin
+        cfg_t c;
+        c              = default_cfg();
+        c.comp_mode    = 1'b1;
+        c.comp_mask_en = 1'(m);
+        c.pat_count    = 20'd4;
+        c.div_sel      = div_e'(k);
+        test_comp($sformatf("comp_%s_n%0d", m ? "mask" : "nomask", div_n(c.div_sel)), c, 9 * div_n(
+                  c.div_sel), 0);
+      end
+    end
+
+    // Init counts 1, 2, 8 and above 8, short capture so that none stretches
+    begin
+      cfg_t c;
+      c               = default_cfg();
+      c.comp_mode     = 1'b1;
+      c.pat_count     = 20'd3;
+      c.pulse_mode    = {NUM_DOMAINS{PULSE_NONE}};
+      c.pre_settle    = 4'd1;
+      c.post_settle   = 4'd1;
+      c.div_sel       = DIV_8;
+      c.comp_init_adv = 4'd1;
+      test_comp("comp_init1", c, 16, 0);
+      c.comp_mask_en = 1'b1;
+      test_comp("comp_init1_mask", c, 24, 0);
+      c.pulse_mode    = {PULSE_NONE, PULSE_NONE, PULSE_NONE, PULSE_SINGLE};
+      c.div_sel       = DIV_4;
+      c.comp_init_adv = 4'd2;
+      test_comp("comp_init2_mask", c, 12, 0);
+      c               = default_cfg();
+      c.comp_mode     = 1'b1;
+      c.comp_mask_en  = 1'b1;
+      c.pat_count     = 20'd3;
+      c.comp_init_adv = 4'd8;
+      test_comp("comp_init8_mask", c, 18, 0);
+      c.comp_mask_en  = 1'b0;
+      c.comp_init_adv = 4'd11;
+      test_comp("comp_init11", c, 24, 0);
+      c.comp_mask_en  = 1'b1;
+      c.comp_init_adv = 4'd15;
+      c.div_sel       = DIV_4;
+      test_comp("comp_init15_mask", c, 64, 0);
+    end
+
+    // Capture sequence past cycle I x N: the load moves to slot 17, the
+    // window is 20 cycles instead of 12 (N = 4, I = 2)
+    begin
+      cfg_t c;
+      c               = default_cfg();
+      c.comp_mode     = 1'b1;
+      c.comp_init_adv = 4'd2;
+      c.pat_count     = 20'd4;
+      c.div_sel       = DIV_4;
+      test_comp("comp_stretch", c, 20, 4);
+    end
+
+    // Checkpoint compare slower than the window: the load waits on the grid
+    begin
+      cfg_t c;
+      c               = default_cfg();
+      c.comp_mode     = 1'b1;
+      c.comp_mask_en  = 1'b1;
+      c.comp_init_adv = 4'd2;
+      c.pat_count     = 20'd4;
+      c.ckpt_interval = 16'd1;
+      c.pulse_mode    = {NUM_DOMAINS{PULSE_NONE}};
+      c.pre_settle    = 4'd1;
+      c.post_settle   = 4'd1;
+      setup(c, DIV_2);
+      exact      = 1'b0;
+      ckpt_delay = 25;
+      run_test("comp_ckpt_wait");
+      // every window after an unload holds a checkpoint, the last phase has none
+      if (comp_stretched != exp_pat - 1) begin
+        fail($sformatf(
+             "comp_ckpt_wait: %0d windows stretched, expected %0d", comp_stretched, exp_pat - 1));
+      end
+    end
+
+    // One-edge patterns: the low code byte rides on the load advance
     begin
       cfg_t c;
       c               = default_cfg();
       c.comp_mode     = 1'b1;
       c.comp_mask_en  = 1'b1;
       c.comp_init_adv = 4'd3;
+      c.shift_len     = 11'd1;
       c.pat_count     = 20'd4;
-      setup(c, DIV_2);
-      run_test("comp_n2");
-      setup(c, DIV_4);
-      run_test("comp_n4");
-      c.comp_mask_en  = 1'b0;
-      c.comp_init_adv = 4'd0;
-      setup(c, DIV_8);
-      run_test("comp_n8");
+      c.ckpt_interval = 16'd0;
+      c.pulse_mode    = {NUM_DOMAINS{PULSE_SINGLE}};
+      c.gap           = 4'd0;
+      c.pre_settle    = 4'd1;
+      c.post_settle   = 4'd1;
+      c.div_sel       = DIV_4;
+      test_comp("comp_one_edge", c, 16, 0);
     end
 
     // Mask records ahead of their unloads, the last one beyond the run
