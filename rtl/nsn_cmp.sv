@@ -110,8 +110,10 @@ module nsn_cmp
   // ==========================================================================
   // Compression mask code
   // ==========================================================================
-  // Both bytes arrive in every window of a run with mask codes, so the code
-  // register is only cleared at run start.
+  // The low byte comes with the last stimulus advance of a shift phase and
+  // the high byte with the clearing init advance after it. Both arrive in
+  // every window of a run with mask codes, so the code register is only
+  // cleared at run start.
   logic       [     CODE_W-1:0] code_r;
   logic       [     CODE_W-1:0] code_nxt;
   code_kind_e                   code_kind;
@@ -293,6 +295,7 @@ module nsn_cmp
   logic sample_taken;
   logic active_idle;
   logic code_half_r;
+  logic swapped_r;
 
   assign sample_taken = i_sample && i_sample_valid;
   assign active_idle  = !(i_mask_swap || i_clear);
@@ -305,6 +308,15 @@ module nsn_cmp
       code_half_r <= 1'b1;
     end else if (i_mask_code_hi) begin
       code_half_r <= 1'b0;
+    end
+  end
+
+  // A mask swap since the run start
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      swapped_r <= 1'b0;
+    end else if (i_mask_swap) begin
+      swapped_r <= 1'b1;
     end
   end
 
@@ -341,7 +353,8 @@ module nsn_cmp
   a_taken_step :
   assert property (!i_clear |=> taken_r == $past(taken_r) + CNT16_W'($past(mask_take)));
 
-  // mask code: two bytes, low first, both in before the swap
+  // mask code: two bytes, low first, both in before the swap. The first
+  // window of a run has no shift phase before it, so no low byte.
   a_code_apart :
   assert property (!(i_mask_code_lo && i_mask_code_hi));
 
@@ -349,7 +362,13 @@ module nsn_cmp
   assert property (i_mask_code_lo |-> !code_half_r);
 
   a_code_hi_after_lo :
-  assert property (i_mask_code_hi |-> code_half_r);
+  assert property (i_mask_code_hi |-> code_half_r || !swapped_r);
+
+  a_code_bytes :
+  assert property (i_mask_code_lo |=> code_r[TESTER_W-1:0] == $past(i_tester_si));
+
+  a_code_mask_at_swap :
+  assert property (i_mask_swap && !i_clear |=> code_mask_r == $past(code_decoded));
 
   a_code_before_swap :
   assert property (i_mask_swap |-> !code_half_r && !i_mask_code_lo && !i_mask_code_hi);

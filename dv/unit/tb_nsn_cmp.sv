@@ -294,12 +294,18 @@ module tb_nsn_cmp;
     @(negedge clk);
   endtask
 
-  // Sends the two code bytes with idle cycles around them
-  task automatic send_code(logic [15:0] code);
-    repeat ($urandom_range(2, 0)) idle_cycle();
-    code_cycle(1'b0, code[7:0]);
-    repeat ($urandom_range(3, 0)) idle_cycle();
-    code_cycle(1'b1, code[15:8]);
+  // Code bytes riding on samples, as the sequencer sends them: the low byte
+  // with the last stimulus advance of a shift phase (sample L - 2) and the
+  // high byte with the clearing init advance (sample L - 1). With L = 1 the
+  // low byte comes with the load advance, before the only sample.
+  bit                  code_lo_next;
+  bit                  code_hi_next;
+  logic [TESTER_W-1:0] code_byte_next;
+
+  task automatic code_on_sample(bit codes, int k, int l, logic [15:0] code);
+    code_lo_next   = codes && (k == l - 2);
+    code_hi_next   = codes && (k == l - 1);
+    code_byte_next = code_hi_next ? code[15:8] : code[7:0];
   endtask
 
   // Random code of a given kind, junk in the unused bits 13:7
@@ -350,6 +356,13 @@ module tb_nsn_cmp;
       end
     end
     quiet_inputs();
+    if (code_lo_next || code_hi_next) begin
+      tester_si    = code_byte_next;
+      mask_code_lo = code_lo_next;
+      mask_code_hi = code_hi_next;
+    end
+    code_lo_next = 1'b0;
+    code_hi_next = 1'b0;
     chain_so     = so;
     sample       = 1'b1;
     sample_valid = valid;
@@ -383,9 +396,10 @@ module tb_nsn_cmp;
   // the run. With codes set, each unload gets a mask code of a random kind.
   task automatic run_case(string name, int p, int l, int n, int c, int rec_pct, int max_step,
                           int late_pct, bit codes);
-    int unload[$];
-    int rec_total;
-    int next_rec;
+    int          unload    [$];
+    int          rec_total;
+    int          next_rec;
+    logic [15:0] code_of   [$];
     run_clear();
     static_mask = random_mask();
 
@@ -425,13 +439,30 @@ module tb_nsn_cmp;
     end
     next_rec = 0;
 
-    // A code before the first phase has no unload to mask
+    // Mask code of each unload, junk in the ignored bits
+    code_of.delete();
+    for (int q = 0; q < p; q++) begin
+      int kind;
+      kind = $urandom_range(3, 0);
+      code_of.push_back(random_code(kind));
+      if (codes) begin
+        code_kinds[kind]++;
+      end
+    end
+
+    // The first window has no shift phase before it, so only a high byte,
+    // which masks nothing
     if (codes) begin
-      send_code(random_code($urandom_range(3, 0)));
+      repeat ($urandom_range(2, 0)) idle_cycle();
+      code_cycle(1'b1, TESTER_W'($urandom));
+      if (l == 1) begin
+        code_cycle(1'b0, code_of[0][7:0]);
+      end
     end
 
     // first shift phase, not compacted
     for (int k = 0; k < l; k++) begin
+      code_on_sample(codes, k, l, code_of[0]);
       do_sample(1'b0, 1'b0, 1'b0, static_mask, 1'b1);
       @(negedge clk);
       repeat (n - 1) idle_cycle();
@@ -445,7 +476,7 @@ module tb_nsn_cmp;
       code  = '0;
 
       // Swap with the last sample of the previous unload, in the cycle after
-      // it, or later in the window. A code comes after that sample.
+      // it, or later in the window. The high code byte is on that sample.
       where = $urandom_range(2, 0);
       if (codes && where == 0) begin
         where = 1;
@@ -457,13 +488,6 @@ module tb_nsn_cmp;
       end else begin
         if (q > 0) begin
           @(negedge clk);
-        end
-        if (codes) begin
-          int kind;
-          kind = $urandom_range(3, 0);
-          code = random_code(kind);
-          code_kinds[kind]++;
-          send_code(code);
         end
         if (where == 2) begin
           repeat ($urandom_range(3, 1)) idle_cycle();
@@ -484,12 +508,19 @@ module tb_nsn_cmp;
         swap_before++;
       end
 
+      if (codes) begin
+        code = code_of[q];
+      end
       mask_now = static_mask | pattern_mask(unload[q]) | code_mask(code);
       repeat ($urandom_range(6, 3)) idle_cycle();
+      if (codes && l == 1 && q + 1 < p) begin
+        code_cycle(1'b0, code_of[q+1][7:0]);
+      end
 
       for (int k = 0; k < l; k++) begin
         bit last;
         last = (k == l - 1);
+        code_on_sample(codes && (q + 1 < p), k, l, (q + 1 < p) ? code_of[q+1] : '0);
         do_sample(1'b1, last && (c > 0) && ((q + 1) % c == 0), last && (q == p - 1), mask_now,
                   1'b1);
         if (!last) begin
