@@ -467,11 +467,29 @@ def window_cycles(cfg):
     return capture_end(cfg) + 2
 
 
-def comp_window_cycles(cfg, divide=None):
-    """Compression window: the load advance in the first free slot 1 + kN, k >= I."""
+def comp_load_slot(cfg, first=False, divide=None):
+    """Slot k of the compression load advance in cycle 1 + kN, k >= I.
+
+    The session's first window has a settle-only capture sequence from
+    cycle 1; waits for the streams are not included.
+    """
     n = divide or cfg.divide
-    slots = max(cfg.init_advances, -(-capture_end(cfg) // n))
-    return (slots + 1) * n
+    if first:
+        end = max(cfg.pre_settle, 1) + max(cfg.post_settle, 1)
+    else:
+        end = capture_end(cfg)
+    return max(cfg.init_advances, -(-end // n))
+
+
+def comp_window_cycles(cfg, divide=None):
+    """Compression window, pulse cycle of the last shift edge to the next one."""
+    n = divide or cfg.divide
+    return (comp_load_slot(cfg, divide=n) + 1) * n
+
+
+def comp_load_gap(cfg, first=False):
+    """Cycles from the last initialization strobe to the load advance's strobe."""
+    return (comp_load_slot(cfg, first) - cfg.init_advances + 1) * cfg.divide
 
 
 def edge_divide(cfg, edge):

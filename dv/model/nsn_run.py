@@ -39,9 +39,10 @@ tester_so.hex  tester outputs per unload sample, "PATTERN SAMPLE VALUE
 tester_si.hex  compression mode only: the tester input byte of every ring
                step, "PHASE STEP VALUE", the I initialization advances
                first
-timing.hex     compression mode only: "WINDOW STEPS DIVIDE", the capture
-               window in cycles, the ring steps of a shift phase and the
-               programmed divide
+timing.hex     compression mode only: "WINDOW STEPS DIVIDE GAP FIRST", the
+               capture window in cycles, the ring steps of a shift phase,
+               the programmed divide and the strobe spacing before the
+               load advance in every window and in the session's first
 cubes.hex      care bits of the solved cubes, "PHASE EDGE CHANNEL VALUE"
 faults.hex     chains seen inverted and unknown per unload, "PATTERN FLIP
                XSEL" (128 bits each), with tester_so_good.hex, the tester
@@ -77,7 +78,8 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import otp_image                                        # noqa: E402
 from nsn_model import (BUDGET_PCT, ChainFault, Config,  # noqa: E402
                        REASON_CODE, REPO_ROOT, RUN_WDOG_RST, RunSpec, Taps,
-                       run_model, sequencer_cycles, to_int, window_cycles)
+                       comp_load_gap, run_model, sequencer_cycles, to_int,
+                       window_cycles)
 
 CASES_DIR = REPO_ROOT / "dv" / "tests" / "cases"
 FIXTURE   = REPO_ROOT / "build" / "fixture"
@@ -487,7 +489,8 @@ def run_case(case, args, taps=None, cut=None, log=print):
             if tester_table is not None:
                 write_rows(out / "tester_si.hex", tester_table, 2)
                 (out / "timing.hex").write_text(
-                    f"{window_cycles(cfg):04x} {cfg.comp_steps:04x} {cfg.divide:02x}\n")
+                    f"{window_cycles(cfg):04x} {cfg.comp_steps:04x} {cfg.divide:02x} "
+                    f"{comp_load_gap(cfg):04x} {comp_load_gap(cfg, first=True):04x}\n")
         if care_bits:
             with open(out / "cubes.hex", "w") as f:
                 for phase, edge, channel, value in care_bits:

@@ -880,8 +880,10 @@ def test_comp_window_stretch():
     assert nm.window_cycles(cfg) == 18          # ends in cycle 16, load in 17
     cfg.post_settle = 3
     assert nm.window_cycles(cfg) == 20          # ends in 17, load in 19
+    assert nm.comp_load_gap(cfg) == 16 and nm.comp_load_gap(cfg, first=True) == 4
     cfg.div_sel = 1
     assert nm.window_cycles(cfg) == 24          # ends in 17, load in 21
+    assert nm.comp_load_gap(cfg) == 16
     cfg = nm.Config(div_sel=2, comp_mode=1, comp_init_adv=2, pre_settle=15, post_settle=15,
                     gap=15, pulse_mode=[2, 2, 2, 2])
     end = 1 + 15 + 8 + 45 + 15

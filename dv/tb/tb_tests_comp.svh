@@ -297,6 +297,21 @@ longint unsigned comp_se_rise_at     [COMP_MAX_PATTERNS + 1];
 int unsigned     comp_se_rises = 0;
 logic            comp_se_q = 1'b0;
 
+// timing.hex of the model: "WINDOW STEPS DIVIDE GAP FIRST"
+int unsigned comp_window_expected = 0;
+int unsigned comp_steps_expected = 0;
+int unsigned comp_load_gap = 0;
+int unsigned comp_first_load_gap = 0;
+
+// A stretched window leaves slots without a ring step before the load
+// advance, the strobe of step I of its phase.
+function automatic int unsigned comp_gap_expected();
+  int unsigned init;
+  init = comp_steps_expected - comp_shift_len;
+  if (comp_strobes_timed % comp_steps_expected != init) return comp_timing_divide;
+  return (comp_strobes_timed < comp_steps_expected) ? comp_first_load_gap : comp_load_gap;
+endfunction
+
 always @(posedge test_mode) begin
   comp_se_rises      = 0;
   comp_edges_timed   = 0;
@@ -327,11 +342,11 @@ always @(negedge clk) begin
     end else begin
       if (cycle - comp_strobe_last < comp_gap_min) comp_gap_min = cycle - comp_strobe_last;
       if (cycle - comp_strobe_last > comp_gap_max) comp_gap_max = cycle - comp_strobe_last;
-      if (comp_timing_divide != 0 && cycle - comp_strobe_last != comp_timing_divide) begin
+      if (comp_timing_divide != 0 && cycle - comp_strobe_last != comp_gap_expected()) begin
         comp_gaps_off++;
         if (comp_gaps_off <= 4) begin
-          tb_error($sformatf("COMP: strobe %0d comes %0d cycles after the one before, N = %0d",
-                             comp_strobes_timed, cycle - comp_strobe_last, comp_timing_divide));
+          tb_error($sformatf("COMP: strobe %0d comes %0d cycles after the one before, model %0d",
+                             comp_strobes_timed, cycle - comp_strobe_last, comp_gap_expected()));
         end
       end
     end
@@ -341,10 +356,6 @@ always @(negedge clk) begin
   end
 end
 
-// timing.hex of the model: "WINDOW STEPS DIVIDE"
-int unsigned comp_window_expected = 0;
-int unsigned comp_steps_expected = 0;
-
 task automatic comp_timing_setup();
   string       path;
   int          fd;
@@ -352,6 +363,8 @@ task automatic comp_timing_setup();
   logic [31:0] window;
   logic [31:0] steps;
   logic [31:0] divide;
+  logic [31:0] gap;
+  logic [31:0] first_gap;
   if (!$value$plusargs("CTIM0=%s", path)) begin
     $fatal(1, "test %s needs +CTIM0", test_name);
   end
@@ -359,20 +372,23 @@ task automatic comp_timing_setup();
   if (fd == 0) begin
     $fatal(1, "COMP: cannot open %s", path);
   end
-  if ($fgets(line, fd) <= 0 || $sscanf(line, "%h %h %h", window, steps, divide) != 3) begin
+  if ($fgets(line, fd) <= 0 ||
+      $sscanf(line, "%h %h %h %h %h", window, steps, divide, gap, first_gap) != 5) begin
     $fatal(1, "COMP: unparsed line 1 in %s", path);
   end
   $fclose(fd);
   comp_window_expected = window;
   comp_steps_expected  = steps;
   comp_timing_divide   = divide;
-  $display("COMP: model window %0d cycles, %0d ring steps a phase, N = %0d", window, steps,
-           divide);
+  comp_load_gap        = gap;
+  comp_first_load_gap  = first_gap;
+  $display("COMP: model window %0d cycles, %0d ring steps a phase, N = %0d, load strobe %0d and %0d cycles after the last initialization strobe",
+           window, steps, divide, gap, first_gap);
 endtask
 
 // Pattern period from shift edge k to k + L against (L + 8) x N, every
-// window against the model, every ring step N cycles after the one before.
-// The case must keep the divide at N through the soft start.
+// window and the spacing of every ring step against the model. The case
+// must keep the divide at N through the soft start.
 task automatic comp_check_timing(input string tag);
   int unsigned     L;
   int unsigned     total;
@@ -468,7 +484,7 @@ task automatic comp_check_timing(input string tag);
   end
   expect_eq($sformatf("%s: strobes before the first shift edge", tag), 64'(early),
             64'(init + 1));
-  expect_eq($sformatf("%s: strobes N cycles apart, off", tag), 64'(comp_gaps_off), 64'(0));
+  expect_eq($sformatf("%s: strobes off the model's spacing", tag), 64'(comp_gaps_off), 64'(0));
   expect_eq($sformatf("%s: strobes timed", tag), 64'(comp_strobes_timed),
             64'((comp_pat_count + 1) * comp_steps_expected));
 
