@@ -157,10 +157,7 @@ module nsn_prpg
   assert property ($onehot0({i_adv, i_init_adv, i_reseed}));
 
   a_clear_on_init :
-  assert property (i_comp_clear |-> i_init_adv && i_comp_mode);
-
-  a_init_comp_only :
-  assert property (i_init_adv |-> i_comp_mode);
+  assert property (i_comp_clear |-> i_init_adv);
 
   a_reseed_valid :
   assert property (i_reseed |-> shadow_valid_r);

@@ -665,6 +665,7 @@ module nsn_seq
   logic             stretch_r;
   logic             div_moved_r;
   div_e             div_q_r;
+  logic [GAP_W-1:0] period_len_r;
   logic             lo_armed_r;
   logic [ INIT_W:0] inits_r;
 
@@ -676,14 +677,15 @@ module nsn_seq
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      step_gap_r  <= '0;
-      seed_gap_r  <= '0;
-      step_seen_r <= 1'b0;
-      stretch_r   <= 1'b0;
-      div_moved_r <= 1'b0;
-      div_q_r     <= DIV_2;
-      lo_armed_r  <= 1'b0;
-      inits_r     <= '0;
+      step_gap_r   <= '0;
+      seed_gap_r   <= '0;
+      step_seen_r  <= 1'b0;
+      stretch_r    <= 1'b0;
+      div_moved_r  <= 1'b0;
+      div_q_r      <= DIV_2;
+      period_len_r <= '0;
+      lo_armed_r   <= 1'b0;
+      inits_r      <= '0;
     end else begin
       div_q_r <= i_div;
       if (ring_step) begin
@@ -706,10 +708,15 @@ module nsn_seq
       end else if (stretch_now) begin
         stretch_r <= 1'b1;
       end
-      if (ring_step || i_start) begin
-        div_moved_r <= 1'b0;
+      // Soft start changes the divide between shift edges. A window is
+      // measured only when one divide was in force from its cycle 0 on.
+      if (o_shift_edge || o_reseed) begin
+        div_moved_r <= (pos_last_r != period_last(i_div));
       end else if (i_div != div_q_r) begin
         div_moved_r <= 1'b1;
+      end
+      if (pos_wrap) begin
+        period_len_r <= GAP_W'(pos_last_r) + GAP_W'(1);
       end
       if (i_start || o_comp_clear) begin
         lo_armed_r <= 1'b0;
@@ -807,13 +814,16 @@ module nsn_seq
   a_swap_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mask_swap |-> !swap_armed_r);
 
-  // Compression: every ring step one shift period after the last, a later
-  // slot only for the load advance of a stretched window
+  // Compression: every ring step in the advance slot, one shift period
+  // after the last, a later slot only for the load of a stretched window
+  a_step_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    comp && ring_step |-> pos_r == POS_W'(1));
+
   a_step_grid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    comp && ring_step && step_seen_r && !div_moved_r
-    |-> ((step_gap_r & (period_n - 1'b1)) == '0)
-        && ((step_gap_r == period_n) || (o_pat_load && stretch_r)));
+    comp && ring_step && step_seen_r
+    |-> (step_gap_r == period_len_r) || (o_pat_load && stretch_r));
 
   // Compression window of exactly (I + 1)N when not stretched
   a_comp_window :

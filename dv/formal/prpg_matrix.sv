@@ -93,6 +93,7 @@ module prpg_matrix
   logic                     init_r = 1'b1;
   state_t                   model_r;
   state_t                   model_step;
+  state_t                   model_clear;
   logic      [TESTER_W-1:0] injected;
   logic                     model_shadow_valid_r;
   seed_rec_t                model_shadow_r;
@@ -101,7 +102,8 @@ module prpg_matrix
 
   always_comb begin
     for (int i = 0; i < WIDTH; i++) begin
-      model_step[i] = ^(matrix_a[i] & model_r) ^ ^(matrix_b[i] & injected);
+      model_step[i]  = ^(matrix_a[i] & model_r) ^ ^(matrix_b[i] & injected);
+      model_clear[i] = ^(matrix_b[i] & injected);
     end
   end
 
@@ -114,8 +116,8 @@ module prpg_matrix
     end else begin
       if (reseed) begin
         model_r <= model_shadow_r.seed[WIDTH-1:0];
-      end else if (comp_clear) begin
-        model_r <= '0;
+      end else if (init_adv && comp_clear) begin
+        model_r <= model_clear;
       end else if (adv || init_adv) begin
         model_r <= model_step;
       end
@@ -139,7 +141,8 @@ module prpg_matrix
     if (init_r) begin
       assume (!rst_n);
     end
-    assume ((4'(adv) + 4'(init_adv) + 4'(reseed) + 4'(comp_clear)) <= 4'd1);
+    assume ((4'(adv) + 4'(init_adv) + 4'(reseed)) <= 4'd1);
+    assume (!comp_clear || init_adv);
     assume (!reseed || model_shadow_valid_r);
   end
 

@@ -59,6 +59,7 @@ module prpg_matrix_sva
   logic                     armed_r = 1'b0;
   state_t                   model_r;
   state_t                   model_step;
+  state_t                   model_clear;
   logic      [TESTER_W-1:0] injected;
   logic                     model_shadow_valid_r;
   seed_rec_t                model_shadow_r;
@@ -67,7 +68,8 @@ module prpg_matrix_sva
 
   always_comb begin
     for (int i = 0; i < WIDTH; i++) begin
-      model_step[i] = ^(ring_row(i) & model_r) ^ ^(inject_row(i) & injected);
+      model_step[i]  = ^(ring_row(i) & model_r) ^ ^(inject_row(i) & injected);
+      model_clear[i] = ^(inject_row(i) & injected);
     end
   end
 
@@ -80,8 +82,8 @@ module prpg_matrix_sva
     end else begin
       if (i_reseed) begin
         model_r <= model_shadow_r.seed[WIDTH-1:0];
-      end else if (i_comp_clear) begin
-        model_r <= '0;
+      end else if (i_init_adv && i_comp_clear) begin
+        model_r <= model_clear;
       end else if (i_adv || i_init_adv) begin
         model_r <= model_step;
       end
@@ -104,7 +106,10 @@ module prpg_matrix_sva
   endclocking
 
   default disable iff (!i_rst_n); m_one_request :
-  assume property ($onehot0({i_adv, i_init_adv, i_reseed, i_comp_clear}));
+  assume property ($onehot0({i_adv, i_init_adv, i_reseed}));
+
+  m_clear_on_init :
+  assume property (i_comp_clear |-> i_init_adv);
 
   m_reseed_full :
   assume property (i_reseed |-> model_shadow_valid_r);

@@ -126,7 +126,9 @@ module tb_prpg_matrix_sva;
         reseed = 1'b1;
         seeds++;
       end else if (pick < 88) begin
+        init_adv   = 1'b1;
         comp_clear = 1'b1;
+        steps++;
       end
 
       if ($urandom_range(0, 4999) == 0) begin
