@@ -438,7 +438,8 @@ The code before the first shift phase is not used. Bits 13:7 are ignored,
 so only code[15:14] are fixed bits among the words that reach the load
 advance. The table generator checks that no channel's first stimulus bit
 and no ring bit 23:0 at the load advance (section 11) depends on those two
-bits alone at I = 2 to 8. The code values are listed below.
+bits alone at I = 2 to 8, and that none of them is constant at I = 8.
+The code values are listed below.
 
 =========== ====================================================
 code[15:14] Channels masked

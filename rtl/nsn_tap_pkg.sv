@@ -95,13 +95,13 @@ package nsn_tap_pkg;
 
   localparam int unsigned INJ_STAGE [8] = '{
     3,
+    11,
     19,
     35,
-    43,
     51,
     59,
     18,
-    42
+    50
   };
 
   localparam int unsigned INJ16_STAGE [8] = '{

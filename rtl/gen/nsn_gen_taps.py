@@ -41,13 +41,14 @@ SEC_SEED = 0x6A09E667
 # word are the fixed mask-code bits, so each sits one stage ahead of a free
 # injection stage and on no feedback source. The clear and the next word
 # then bind it to a free variable for good.
-INJ_STAGE = [3, 19, 35, 43, 51, 59, 18, 42]
+INJ_STAGE = [3, 11, 19, 35, 51, 59, 18, 50]
 INJ16_STAGE = [2 * k + 1 for k in range(8)]
 
 # Mask code: fixed tester bits of the first initialization word, the
 # initialization counts that can carry it, ring bits read at the load advance
 CODE_FIXED_BITS = (6, 7)
 CODE_INIT_RANGE = range(2, 9)
+DEFAULT_INIT = 8
 LOAD_RING_BITS = 24
 TESTER_W = 8
 
@@ -323,7 +324,8 @@ def code_only_bits(fb_masks, inject, psh):
     """Load-advance bits that depend on fixed mask-code variables alone.
 
     The first initialization advance clears the ring, so the state at the
-    load advance is linear in the I initialization words. Returns the
+    load advance is linear in the I initialization words. A bit with no
+    variable at all is refused at the default count as well. Returns the
     offending (I, kind, index) triples.
     """
     fixed = sum(1 << b for b in CODE_FIXED_BITS)
@@ -334,15 +336,18 @@ def code_only_bits(fb_masks, inject, psh):
         state = symbolic_step(state, fb_masks, inject, init - 1)
         if init not in CODE_INIT_RANGE:
             continue
-        for i in range(LOAD_RING_BITS):
-            if state[i] and not state[i] & ~fixed:
-                bad.append((init, "ring", i))
+        forms = [("ring", i, state[i]) for i in range(LOAD_RING_BITS)]
         for c, taps in enumerate(psh):
             v = 0
             for t in taps:
                 v ^= state[t]
+            forms.append(("channel", c, v))
+        for kind, index, v in forms:
             if v and not v & ~fixed:
-                bad.append((init, "channel", c))
+                bad.append((init, kind, index))
+            # At the default count every one of these bits must be free
+            if init == DEFAULT_INIT and not v:
+                bad.append((init, kind + " constant", index))
     return bad
 
 
@@ -441,7 +446,8 @@ def build():
 
     bad = code_only_bits(ring64, INJ_STAGE, psh)
     if bad:
-        raise SystemExit(f"bits fixed by the mask code alone (I, kind, index): {bad}")
+        raise SystemExit("load-advance bits fixed by the mask code or constant "
+                         f"(I, kind, index): {bad}")
     report["code_only_bits"] = 0
 
     table = {
