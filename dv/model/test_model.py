@@ -1105,6 +1105,16 @@ def test_comp_code_bits_alone_reach_no_load_bit(taps, init):
     assert (channels, stages) == ([], [])
 
 
+def test_comp_no_constant_load_bit_at_eight(taps):
+    """At I = 8 every first stimulus bit and ring bit 23:0 at the load
+    advance depends on some tester variable."""
+    import cube_solver as cs
+    cfg = nm.Config(pat_count=1, shift_len=2, comp_mode=1, comp_init_adv=8)
+    cmap = cs.CompressionMap(taps, cfg)
+    assert [c for c in range(nm.NUM_CHAINS) if not cmap.form(c, 0)] == []
+    assert [i for i in range(24) if not cmap.states[0][i]] == []
+
+
 def test_cube_solver_forms_match_model(taps):
     import cube_solver as cs
     cfg = nm.Config(pat_count=1, shift_len=9, comp_mode=1, comp_mask_en=1, comp_init_adv=2)
