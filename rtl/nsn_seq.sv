@@ -318,15 +318,15 @@ module nsn_seq
       // ----------------------------------------------------------------------
       // Capture or settle window, compression preparation alongside
       ST_WIN: begin
-        // Init advances in the advance slots. Only the first window of a
-        // session issues its clearing one here.
-        if (comp && (pos_r == '0) && (init_left_r != '0)) begin
+        // Init advances in the advance slots, none once an abort is seen.
+        // Only the first window of a session issues its clearing one here.
+        if (comp && (pos_r == '0) && (init_left_r != '0) && !stop_now) begin
           init_adv_nxt   = 1'b1;
           init_left_nxt  = init_left_r - INIT_W'(1);
           comp_clear_nxt = (init_left_r == init_total);
           code_hi_nxt    = i_cfg.comp_mask_en && (init_left_r == init_total);
         end
-        if (comp && pos_wrap && (init_left_r != '0)) begin
+        if (comp && pos_wrap && (init_left_r != '0) && !stop_now) begin
           strobe_nxt = 1'b1;
         end
 

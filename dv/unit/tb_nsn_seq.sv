@@ -519,9 +519,10 @@ module tb_nsn_seq;
     return c;
   endfunction
 
-  // Cycle at which scan enable returns in the current window
+  // Cycle at which scan enable returns in the current window. An aborted
+  // compression window ends with its capture sequence.
   function automatic int se_rise_cycle(int rise, int n);
-    return cfg.comp_mode ? comp_load_cycle(rise, n) : rise;
+    return (cfg.comp_mode && abort_cycle < 0) ? comp_load_cycle(rise, n) : rise;
   endfunction
 
   // Test-point phase by counting the bounds reached
@@ -726,8 +727,12 @@ module tb_nsn_seq;
       // Compression: a strobe ahead of every ring step and nowhere else, and
       // every ring step one shift period after the last
       if (cfg.comp_mode) begin
-        if (prev_strobe != (adv || init_adv)) begin
+        // a strobe in the cycle of an abort is not followed by its step
+        if (prev_strobe != (adv || init_adv) && !(abort_cycle >= 0 && mcyc >= abort_cycle)) begin
           fail($sformatf("strobe %0b ahead of ring step %0b", prev_strobe, adv || init_adv));
+        end
+        if (abort_cycle >= 0 && mcyc > abort_cycle + 1 && (adv || init_adv || strobe)) begin
+          fail("ring step or strobe after the abort");
         end
         if (adv || init_adv) begin
           if (last_step_cycle >= 0 && soft_shifts == 0) begin
@@ -1444,6 +1449,21 @@ module tb_nsn_seq;
       expect_abort    = 1'b1;
       exp_pat_done    = 3;
       run_test("abort_window");
+    end
+
+    // Abort inside a compression window: scan enable returns although the
+    // load slot is never reached
+    begin
+      cfg_t c;
+      c              = default_cfg();
+      c.comp_mode    = 1'b1;
+      c.comp_mask_en = 1'b1;
+      setup(c, DIV_4);
+      abort_at_win    = 2;
+      abort_win_cycle = 6;
+      expect_abort    = 1'b1;
+      exp_pat_done    = 3;
+      run_test("comp_abort_window");
     end
 
     // Abort in the last cycle before the first capture pulse: no domain pulses
