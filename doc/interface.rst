@@ -426,7 +426,9 @@ from cycle 1 and must end by cycle I x N, and its first initialization
 advance takes cycle 1, so the first shift edge of the session is also in
 cycle (I + 1) x N. The last, unload-only shift phase is preceded by a
 window of the same form. The advance slot of its last shift edge only
-samples, with no ring step and no strobe.
+samples, with no ring step and no strobe. Once an abort is seen in a
+window, no further ring step or strobe follows, and scan enable rises at
+the end of the capture sequence as in LBIST mode.
 
 The mask code of the window before shift phase p is 16 bits. Bits 7:0 are
 the tester word injected by the last stimulus advance of shift phase
