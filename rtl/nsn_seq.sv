@@ -703,10 +703,12 @@ module nsn_seq
       end else if (ring_step) begin
         step_seen_r <= 1'b1;
       end
-      if (o_cap_start) begin
-        stretch_r <= 1'b0;
-      end else if (stretch_now) begin
+      // With one init advance the load slot can fall in the window's first
+      // cycle, so a stretch there wins over the window start
+      if (stretch_now) begin
         stretch_r <= 1'b1;
+      end else if (o_cap_start) begin
+        stretch_r <= 1'b0;
       end
       // Soft start changes the divide between shift edges. A window is
       // measured only when one divide was in force from its cycle 0 on.

@@ -1293,6 +1293,22 @@ module tb_nsn_seq;
       test_comp("comp_stretch", c, 20, 4);
     end
 
+    // One init advance at N = 2: the load slot is window cycle 1, the
+    // capture sequence ends in cycle 3, so the load takes cycle 5
+    begin
+      cfg_t c;
+      c               = default_cfg();
+      c.comp_mode     = 1'b1;
+      c.comp_init_adv = 4'd1;
+      c.pat_count     = 20'd3;
+      c.ckpt_interval = 16'd0;
+      c.pulse_mode    = {NUM_DOMAINS{PULSE_NONE}};
+      c.pre_settle    = 4'd1;
+      c.post_settle   = 4'd1;
+      c.div_sel       = DIV_2;
+      test_comp("comp_stretch_i1", c, 6, 3);
+    end
+
     // Checkpoint compare slower than the window: the load waits on the grid
     begin
       cfg_t c;
