@@ -103,6 +103,8 @@ comp_period_n*          compression pattern period against (L + 8) x N,
                         the model, with and without the mask code
 comp_mask_i1, _i2       every mask-code kind at one and two initialization
                         advances, a stretched window at two
+comp_wait_n4            windows that wait for a slow OTP keep every ring step
+                        on the shift-period grid
 ======================= =====================================================
 
 4 Proofs

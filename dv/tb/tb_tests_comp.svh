@@ -303,6 +303,15 @@ int unsigned comp_steps_expected = 0;
 int unsigned comp_load_gap = 0;
 int unsigned comp_first_load_gap = 0;
 
+// With a slow OTP the waits of a window move its load advance to a later
+// slot, so only the slot grid is checked.
+bit          comp_grid_only = $test$plusargs("COMP_GRID");
+
+function automatic bit comp_gap_ok(input longint unsigned gap);
+  if (!comp_grid_only) return gap == comp_gap_expected();
+  return gap % comp_timing_divide == 0 && gap >= comp_gap_expected();
+endfunction
+
 // A stretched window leaves slots without a ring step before the load
 // advance, the strobe of step I of its phase.
 function automatic int unsigned comp_gap_expected();
@@ -342,7 +351,7 @@ always @(negedge clk) begin
     end else begin
       if (cycle - comp_strobe_last < comp_gap_min) comp_gap_min = cycle - comp_strobe_last;
       if (cycle - comp_strobe_last > comp_gap_max) comp_gap_max = cycle - comp_strobe_last;
-      if (comp_timing_divide != 0 && cycle - comp_strobe_last != comp_gap_expected()) begin
+      if (comp_timing_divide != 0 && !comp_gap_ok(cycle - comp_strobe_last)) begin
         comp_gaps_off++;
         if (comp_gaps_off <= 4) begin
           tb_error($sformatf("COMP: strobe %0d comes %0d cycles after the one before, model %0d",
@@ -395,6 +404,7 @@ task automatic comp_check_timing(input string tag);
   int unsigned     init;
   int unsigned     over;
   int unsigned     windows_off;
+  int unsigned     stretched;
   int unsigned     edges_unstrobed;
   int unsigned     early;
   longint unsigned period;
@@ -426,7 +436,7 @@ task automatic comp_check_timing(input string tag);
     if (period > period_max) period_max = period;
     if (period > limit) begin
       over++;
-      if (over <= 4) begin
+      if (over <= 4 && !comp_grid_only) begin
         fail($sformatf("%s: period from shift edge %0d is %0d cycles, above (L + 8) x N = %0d",
                        tag, k, period, limit));
       end
@@ -435,13 +445,16 @@ task automatic comp_check_timing(input string tag);
 
   // windows
   windows_off = 0;
+  stretched   = 0;
   window_min  = '1;
   window_max  = 0;
   for (int unsigned p = 0; p < comp_pat_count; p++) begin
     window = comp_edge_at[(p+1)*L] - comp_edge_at[(p+1)*L-1];
     if (window < window_min) window_min = window;
     if (window > window_max) window_max = window;
-    if (window != comp_window_expected) begin
+    if (window > comp_window_expected) stretched++;
+    if (comp_grid_only ? (window % comp_timing_divide != 0 || window < comp_window_expected)
+                       : window != comp_window_expected) begin
       windows_off++;
       if (windows_off <= 4) begin
         fail($sformatf("%s: window before shift phase %0d is %0d cycles, model %0d", tag,
@@ -492,6 +505,13 @@ task automatic comp_check_timing(input string tag);
       "RESULT: %s: N = %0d, L = %0d, I = %0d: pattern period %0d to %0d cycles, limit (L + 8) x N = %0d; window %0d to %0d cycles, model %0d; strobes %0d to %0d cycles apart; %0d periods over the limit",
       tag, comp_timing_divide, L, init, period_min, period_max, limit, window_min, window_max,
       comp_window_expected, comp_gap_min, comp_gap_max, over);
+  if (comp_grid_only) begin
+    $display("RESULT: %s: %0d of %0d windows stretched by waits, every ring step on the N grid",
+             tag, stretched, comp_pat_count);
+    if (stretched == 0) begin
+      fail($sformatf("%s: no window waited, so the slot grid of a wait is not shown", tag));
+    end
+  end
 endtask
 
 // ============================================================================
@@ -641,6 +661,7 @@ task automatic run_tests_comp(input string name, output bit handled);
         "comp_period_n4_mask", "comp_period_n8_mask":
     test_comp_period();
     "comp_mask_i1", "comp_mask_i2": test_comp_mask_init();
+    "comp_wait_n4": test_comp_period();
     "mask_swap":  test_mask_swap();
     "mask_ded":   test_mask_ded();
     default:      handled = 1'b0;
