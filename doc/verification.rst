@@ -105,6 +105,9 @@ comp_mask_i1, _i2       every mask-code kind at one and two initialization
                         advances, a stretched window at two
 comp_wait_n4            windows that wait for a slow OTP keep every ring step
                         on the shift-period grid
+comp_init_i11           eleven initialization advances stretch every window
+                        to (I + 1) x N, the period reported against
+                        (L + 8) x N
 ======================= =====================================================
 
 4 Proofs
