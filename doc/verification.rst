@@ -108,6 +108,8 @@ comp_wait_n4            windows that wait for a slow OTP keep every ring step
 comp_init_i11           eleven initialization advances stretch every window
                         to (I + 1) x N, the period reported against
                         (L + 8) x N
+comp_short_ckpt         a 6-cycle compression window and checkpoint windows
+                        stretched to 9 cycles, on the shift-period grid
 ======================= =====================================================
 
 4 Proofs

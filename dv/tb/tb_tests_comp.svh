@@ -352,6 +352,7 @@ always @(negedge clk) begin
   if (test_mode === 1'b1 && tester_strobe === 1'b1) begin
     if (comp_strobes_timed == 0) begin
       comp_strobe_first = cycle;
+      $display("COMP: first strobe of the session in cycle %0d at %0t", cycle, $time);
     end else begin
       if (cycle - comp_strobe_last < comp_gap_min) comp_gap_min = cycle - comp_strobe_last;
       if (cycle - comp_strobe_last > comp_gap_max) comp_gap_max = cycle - comp_strobe_last;
@@ -509,6 +510,8 @@ task automatic comp_check_timing(input string tag);
       "RESULT: %s: N = %0d, L = %0d, I = %0d: pattern period %0d to %0d cycles, limit (L + 8) x N = %0d; window %0d to %0d cycles, model %0d; strobes %0d to %0d cycles apart; %0d periods over the limit",
       tag, comp_timing_divide, L, init, period_min, period_max, limit, window_min, window_max,
       comp_window_expected, comp_gap_min, comp_gap_max, over);
+  $display("RESULT: %s: first strobe in cycle %0d, shift edges 0 and 1 in cycles %0d and %0d",
+           tag, comp_strobe_first, comp_edge_at[0], comp_edge_at[1]);
   if (comp_grid_only) begin
     $display("RESULT: %s: %0d of %0d windows stretched by waits, every ring step on the N grid",
              tag, stretched, comp_pat_count);
@@ -665,7 +668,7 @@ task automatic run_tests_comp(input string name, output bit handled);
         "comp_period_n4_mask", "comp_period_n8_mask":
     test_comp_period();
     "comp_mask_i1", "comp_mask_i2": test_comp_mask_init();
-    "comp_wait_n4", "comp_init_i11": test_comp_period();
+    "comp_wait_n4", "comp_init_i11", "comp_short_ckpt": test_comp_period();
     "mask_swap":  test_mask_swap();
     "mask_ded":   test_mask_ded();
     default:      handled = 1'b0;

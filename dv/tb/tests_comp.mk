@@ -8,7 +8,7 @@
 TB_TESTS += comp_cube comp_apb comp_faults comp_masks mask_swap mask_ded \
             comp_period_n2 comp_period_n4 comp_period_n8 \
             comp_period_n2_mask comp_period_n4_mask comp_period_n8_mask \
-            comp_mask_i1 comp_mask_i2 comp_wait_n4 comp_init_i11
+            comp_mask_i1 comp_mask_i2 comp_wait_n4 comp_init_i11 comp_short_ckpt
 COMP_PERIOD_TESTS := comp_period_n2 comp_period_n4 comp_period_n8 \
                      comp_period_n2_mask comp_period_n4_mask comp_period_n8_mask
 TB_SRCS  += $(TB_DIR)/tb_tester_bfm.sv
@@ -26,6 +26,7 @@ TB_CASES_comp_mask_i1 := comp_mask_i1
 TB_CASES_comp_mask_i2 := comp_mask_i2
 TB_CASES_comp_wait_n4 := comp_wait_n4
 TB_CASES_comp_init_i11 := comp_init_i11
+TB_CASES_comp_short_ckpt := comp_short_ckpt
 $(foreach t,$(COMP_PERIOD_TESTS),$(eval TB_CASES_$(t) := $(t)))
 
 comp_tester_args = +TSI0=$(TB_OUT)/$(1)/tester_si.hex +TSO0=$(TB_OUT)/$(1)/tester_so.hex
@@ -52,6 +53,9 @@ TB_ARGS_comp_wait_n4 := +MAX_CYCLES=200000 +OTP_LATENCY=300 +COMP_GRID \
                         $(call comp_tester_args,comp_wait_n4) $(call comp_timing_args,comp_wait_n4)
 TB_ARGS_comp_init_i11 := +MAX_CYCLES=100000 +COMP_LONG_INIT \
                          $(call comp_tester_args,comp_init_i11) $(call comp_timing_args,comp_init_i11)
+TB_ARGS_comp_short_ckpt := +MAX_CYCLES=100000 +COMP_GRID \
+                           $(call comp_tester_args,comp_short_ckpt) \
+                           $(call comp_timing_args,comp_short_ckpt)
 
 # The team simulator's file list holds the tester model
 $(TB_OUT)/tb_files.f: $(TB_DIR)/tests_comp.mk
