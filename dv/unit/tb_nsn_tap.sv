@@ -777,8 +777,9 @@ module tb_nsn_tap;
     check(collisions == count + 1, "write and write did not meet");
     read_expect(NSN_SEED_HI_OFFSET, value, "write and write: the TAP value remains");
 
+    // A run limit above the reset value is stored as the reset value
     count = collisions;
-    value = $urandom;
+    value = $urandom_range(NSN_RUN_WDOG_RESET);
     fork
       begin
         reg_scan(1'b0, NSN_RUN_WDOG_OFFSET, '0, result);
