@@ -183,3 +183,93 @@ found the cases below.
        arms only after it has seen the pin low since the end of reset.
      - ``unit-tb_nsn_kon`` (reset alone with power good high starts
        nothing; a rise after release starts a run).
+
+3 Review of the Compression-Window and Watchdog Change
+======================================================
+
+A later change put a compression pattern within L + 8 shift periods and
+sized the start watchdog for five other runs. A review of that change and a
+code review of the block found the cases below. Each fix is in the
+specification, and each covering test fails on the design before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-14
+     - Mask code on the first two initialization words, which the folded
+       clear leaves only 7 and 6 ring steps to mix. At the load, 14 ring
+       stages hold code bits alone, and channels 106 and 102 take their
+       first stimulus bit from code bits only. About 2.5 percent of cubes
+       conflict, and some X-bounding and test-point random bits are pinned.
+     - high
+     - Code bits 7:0 ride on the word of the last stimulus advance, which
+       the clear discards, and bits 15:8 on the first initialization word,
+       where only code[15:14] are read. The injection stages are placed so
+       that no first stimulus bit and no ring bit 23:0 at the load depends
+       on those two bits alone (I = 2 to 8) or is constant (I = 8), and the
+       table generator fails otherwise. The solver fixes only the bits the
+       decoder reads.
+     - ``make taps-check``, ``make model-test`` (code bits reach no load
+       bit alone), ``make encode`` with and without the mask code,
+       top-level ``comp_masks``, ``comp_faults``.
+   * - DR-15
+     - Mask code on with one initialization advance. The kind bits were
+       never sampled, so "all but chain 5" masked nothing and an X reached
+       the tester outputs.
+     - medium
+     - With the mask code on, an initialization count of 1 is taken as 2.
+     - Top-level ``comp_mask_i1``, ``comp_mask_i2``, ``unit-tb_nsn_seq``.
+   * - DR-16
+     - Six instances autostart and instance 0's grant input is stuck low.
+       It never starts its run watchdog and keeps its request, so the
+       arbiter holds the grant for the whole start limit and all six fail.
+       A request stuck high does the same.
+     - medium
+     - nsn_pwr_arb revokes a grant after GRANT_LIMIT = RUN_WDOG_RST +
+       RELEASE_CYC cycles and skips that requester until its synchronized
+       request has been seen low. An instance never takes a grant it did
+       not request.
+     - ``make six`` (``six_gnt_low``, ``six_req_high``,
+       ``six_req_pwrup``), proofs ``pwr_arb`` and ``pwr_arb_edge`` with
+       their assertion testbench.
+   * - DR-17
+     - The load advance directly before the first shift pulse gave a
+       window of 8N + 2 with two injections 2 cycles apart at N = 4 and 8,
+       so a tester program at a fixed period drifted. The window was 20,
+       38 and 74 cycles without the mask code and 24, 46 and 90 with it,
+       against 18, 36 and 72.
+     - low
+     - The ring clear is folded into the first initialization advance in
+       the advance slot of the last shift edge, and the load advance takes
+       the ninth slot. Every injecting step is exactly N cycles after the
+       one before, and the window is exactly (I + 1)N. The settings that
+       stretch it are stated with their window length.
+     - Top-level ``comp_period_n2``, ``comp_period_n4``,
+       ``comp_period_n8`` and their ``_mask`` variants, ``comp_init_i11``,
+       ``comp_wait_n4``; ``unit-tb_nsn_seq``.
+   * - C-1
+     - Six instances start together at ignition. The start watchdog reset
+       value of 4,000,000 cycles was less than one key-on run of about 8.8
+       million, so instances two to six failed START_WDOG before their
+       grant although every partition was good.
+     - high
+     - START_WDOG_RST is 50,000,000 and must be at least 5 x (RUN_WDOG_RST
+       + RELEASE_CYC). nsn_top stops at elaboration when an override breaks
+       the rule. A RUN_WDOG write above RUN_WDOG_RST stores RUN_WDOG_RST.
+     - ``make six`` (``six_ratio_old`` fails five instances at the old
+       ratio, ``six_ratio_new`` passes all six), ``make lint``
+       (parameter overrides), ``unit-tb_nsn_params``, ``unit-tb_nsn_acc``.
+   * - C-2
+     - The ring generator read its injection vector with an index of a
+       32-bit type, which can pass the end of the 64-bit vector, so
+       simulation and synthesis could differ there.
+     - low
+     - The index has the width of the ring, and elab fails on every
+       design-check warning of either shipped build.
+     - ``make elab``.
