@@ -442,10 +442,13 @@ task automatic test_tap_reg_access();
   tap_read_ok(REG_START_WDOG, tap_value);
   expect_eq("START_WDOG read over the TAP", 64'(tap_value), 64'h0123_4567);
 
-  // APB write, TAP read
+  // APB write, TAP read, within the run limit's reset value
+  tap_apb_write(REG_RUN_WDOG, 32'h0089_ABCD);
+  tap_read_ok(REG_RUN_WDOG, tap_value);
+  expect_eq("RUN_WDOG written over APB, read over the TAP", 64'(tap_value), 64'h0089_ABCD);
   tap_apb_write(REG_RUN_WDOG, 32'h89AB_CDEF);
   tap_read_ok(REG_RUN_WDOG, tap_value);
-  expect_eq("RUN_WDOG written over APB, read over the TAP", 64'(tap_value), 64'h89AB_CDEF);
+  expect_eq("RUN_WDOG written above its reset value", 64'(tap_value), 64'd9_500_000);
 
   // fields not listed read as zero
   tap_write_ok(REG_CFG0 + 12'h4, 32'hFFFF_FFFF);
@@ -918,8 +921,9 @@ endtask
 
 // Test-Logic-Reset by TMS right behind an issued write
 task automatic test_tap_rst_tlr();
-  localparam logic [31:0] OLD_VALUE = 32'h1357_9BDF;
-  localparam logic [31:0] NEW_VALUE = 32'hECA8_6420;
+  localparam logic [31:0] OLD_VALUE = 32'h0013_579B;
+  localparam logic [31:0] NEW_VALUE = 32'h008A_6420;
+  localparam logic [31:0] FLIP = 32'h000F_00FF;
   logic [42:0] result;
   logic [31:0] value;
   logic [31:0] tap_value;
@@ -937,10 +941,10 @@ task automatic test_tap_rst_tlr();
     if (value == NEW_VALUE) performed++;
     else expect_eq("RUN_WDOG after Test-Logic-Reset behind a write", 64'(value), 64'(OLD_VALUE));
 
-    tap_write_ok(REG_RUN_WDOG, OLD_VALUE ^ 32'hFF00_00FF);
+    tap_write_ok(REG_RUN_WDOG, OLD_VALUE ^ FLIP);
     tap_read_ok(REG_RUN_WDOG, tap_value);
     expect_eq("RUN_WDOG written over the TAP after Test-Logic-Reset", 64'(tap_value),
-              64'(OLD_VALUE ^ 32'hFF00_00FF));
+              64'(OLD_VALUE ^ FLIP));
   end
   $display("RESULT: writes issued before Test-Logic-Reset performed in %0d of 4 rounds", performed);
   tap_apb_write(REG_RUN_WDOG, 32'd9_500_000);
