@@ -29,7 +29,7 @@ endif
 TB_RTL_F     ?= rtl/nsn.f
 TB_CUT_SRCS  := dv/fixture/cells.v dv/fixture/rtl/nsn_cut_sram.sv $(FIXTURE_OUT)/cut_scan.v
 TB_SRCS      := $(addprefix $(TB_DIR)/,tb_pkg.sv tb_apb_bfm.sv tb_otp_bfm.sv tb_pwr_bfm.sv \
-                  tb_axi_idle.sv tb_clk_mon.sv tb_top.sv)
+                  tb_axi_idle.sv tb_clk_mon.sv tb_top.sv tb_cover.sv)
 TB_INCS      := $(wildcard $(TB_DIR)/tb_tests_*.svh)
 TB_TESTS     := keyon_n2 keyon_n8 pwrgood_vs_sm reseed_indep sec_error ded_golden \
                 ded_desc unprogrammed stale_otp reset_midshift rails
@@ -77,23 +77,32 @@ tb_case_args  = $(if $(word 1,$(call tb_cases,$(1))),$(call tb_case_arg,$(word 1
 tb_case_files = $(foreach c,$(call tb_cases,$(1)),$(TB_OUT)/$(c)/expected.hex)
 
 # ============================================================================
-# Verilator builds: one for the tests, one with line coverage
+# Verilator build
 # ============================================================================
-TB_VL_FLAGS  := --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
+# One image serves the test suites and the coverage target. It counts line,
+# branch and cover-point hits, which costs little run time and saves a
+# second build. Verilator writes the C++ and tb_vl.mk compiles it.
+TB_VL_COMMON := --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
                 --timescale 1ps/1ps --x-initial unique --x-assign unique \
                 --top-module tb_top -j $(TB_JOBS) -I$(TB_DIR)
-TB_VL_BIN    := $(TB_OUT)/vl/Vtb_top
-TB_COV_BIN   := $(TB_OUT)/vl_cov/Vtb_top
+TB_VL_FLAGS  := --binary $(TB_VL_COMMON)
+TB_VL_COV    := --coverage-line --coverage-user $(TB_DIR)/tb_cov.vlt
+TB_VL_DIR    := $(TB_OUT)/vl
+TB_VL_BIN    := $(TB_VL_DIR)/Vtb_top
+TB_COV_BIN   := $(TB_VL_BIN)
 
-$(TB_VL_BIN): $(TB_ALL_SRCS)
-	$(VERILATOR) $(TB_VL_FLAGS) -Mdir $(TB_OUT)/vl -o Vtb_top -f $(TB_RTL_F) \
-	  $(TB_CUT_SRCS) $(TB_SRCS) > $(TB_OUT)/vl_build.log 2>&1 || \
-	  { tail -40 $(TB_OUT)/vl_build.log; exit 1; }
+# Verilates into $(1) and compiles the image $(2)
+define tb_vl_build
+	mkdir -p $(1)
+	$(VERILATOR) --cc --exe --main $(TB_VL_COMMON) $(TB_VL_COV) $(3) -Mdir $(1) -o $(2) \
+	  $(4) > $(1).log 2>&1 || { tail -40 $(1).log; exit 1; }
+	$(MAKE) --no-print-directory -C $(1) -f $(CURDIR)/$(TB_DIR)/tb_vl.mk -j $(TB_JOBS) \
+	  VM_PREFIX=$(2) $(2) >> $(1).log 2>&1 || { tail -40 $(1).log; exit 1; }
+endef
 
-$(TB_COV_BIN): $(TB_ALL_SRCS)
-	$(VERILATOR) $(TB_VL_FLAGS) --coverage-line -Mdir $(TB_OUT)/vl_cov -o Vtb_top \
-	  -f $(TB_RTL_F) $(TB_CUT_SRCS) $(TB_SRCS) > $(TB_OUT)/vl_cov_build.log 2>&1 || \
-	  { tail -40 $(TB_OUT)/vl_cov_build.log; exit 1; }
+$(TB_VL_BIN): $(TB_ALL_SRCS) $(TB_DIR)/tb_vl.mk $(TB_DIR)/tb_cov.vlt
+	@rm -rf $(TB_VL_DIR)
+	$(call tb_vl_build,$(TB_VL_DIR),Vtb_top,,-f $(TB_RTL_F) $(TB_CUT_SRCS) $(TB_SRCS))
 
 $(TB_OUT)/tb_files.f: $(TB_RTL_F) $(TB_DIR)/tb.mk | $(TB_OUT)
 	{ echo "+incdir+$(TB_DIR)"; sed -e 's/\#.*//' $(TB_RTL_F); \
@@ -122,7 +131,7 @@ TB_RUN_DIR    = $(TB_OUT)/run/$(TB_SIM)$(if $(filter 1,$(TB_RAND)),-rand)/$(TEST
 TB_PLUSARGS   = +TEST=$(TEST) $(call tb_case_args,$(TEST)) $(TB_ARGS_$(TEST)) $(TB_EXTRA)
 TB_VL_RAND    = $(if $(filter 1,$(TB_RAND)),+verilator+rand+reset+2 +verilator+seed+$(TB_SEED),)
 
-.PHONY: tb-build tb-build-cov tb-run tb-cov tb-all tb-all-team tb-rand tb-rand-team tb-long tb-cov-all \
+.PHONY: tb-build tb-build-cov tb-run tb-cov tb-cases tb-all tb-all-team tb-rand tb-rand-team tb-long tb-cov-all \
         tb-clean
 
 tb-build: $(TB_VL_BIN)
@@ -131,30 +140,47 @@ tb-build-cov: $(TB_COV_BIN)
 
 tb-run: $(call tb_case_files,$(TEST)) $(if $(filter team,$(TB_SIM)),$(TB_OUT)/tb_files.f,$(TB_VL_BIN))
 	@test -n "$(TEST)" || { echo "TEST is not set"; exit 1; }
-	mkdir -p $(TB_RUN_DIR)
+	@mkdir -p $(TB_RUN_DIR)
 ifeq ($(TB_SIM),team)
-	$(TB_DIR)/run_test.sh $(TEST) $(TB_RUN_DIR)/sim.log -- \
+	@$(TB_DIR)/run_test.sh $(TEST) $(TB_RUN_DIR)/sim.log -- \
 	  $(TEAM_SIM_RUN) $(if $(filter 1,$(TB_RAND)),$(TEAM_SIM_RAND)) $(TB_PLUSARGS)
 else
-	$(TB_DIR)/run_test.sh $(TEST) $(TB_RUN_DIR)/sim.log -- \
-	  $(TB_VL_BIN) +verilator+seed+$(TB_SEED) $(TB_VL_RAND) $(TB_PLUSARGS)
+	@rm -f $(TB_RUN_DIR)/coverage.dat
+	@$(TB_DIR)/run_test.sh $(TEST) $(TB_RUN_DIR)/sim.log -- \
+	  $(TB_VL_BIN) +verilator+seed+$(TB_SEED) $(TB_VL_RAND) \
+	  +verilator+coverage+file+$(TB_RUN_DIR)/coverage.dat $(TB_PLUSARGS)
 endif
 
-tb-cov: $(call tb_case_files,$(TEST)) $(TB_COV_BIN)
-	mkdir -p $(TB_OUT)/cov
-	$(TB_DIR)/run_test.sh $(TEST) $(TB_OUT)/cov/$(TEST).log -- \
-	  $(TB_COV_BIN) +verilator+seed+$(TB_SEED) +verilator+coverage+file+$(TB_OUT)/cov/$(TEST).dat \
-	  $(TB_PLUSARGS)
+# One test with its coverage file in $(TB_OUT)/cov
+tb-cov: tb-run
+	@mkdir -p $(TB_OUT)/cov
+	@cp $(TB_RUN_DIR)/coverage.dat $(TB_OUT)/cov/$(TEST).dat
 
-# Runs a list of tests (1) through a target (2) with settings (3). A failure
-# listed in known_issues.txt under the suite's key (4) or "all" is reported
-# and does not fail the suite.
+# Model cases of the tests in $(1), built before a suite so that tests that
+# share a case never race to write it
+tb_suite_cases = $(sort $(foreach t,$(1),$(call tb_case_files,$(t))))
+
+tb-cases:
+	@$(if $(TB_CASE_LIST),$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk \
+	  $(call tb_suite_cases,$(TB_CASE_LIST)) > /dev/null)
+
+# Runs a list of tests (1) through a target (2) with settings (3), $(5) at a
+# time. A failure listed in known_issues.txt under the suite's key (4) or
+# "all" is reported and does not fail the suite. The output of each test is
+# printed in list order once all have run.
 TB_KNOWN := $(TB_DIR)/known_issues.txt
+TB_SUITE_OUT = $(TB_OUT)/suite/$(4)
 
 define tb_suite
-@failed=""; known=""; for t in $(1); do \
+@$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk -j$(TB_JOBS) tb-cases TB_CASE_LIST="$(1)" || exit 1; \
+	rm -rf $(TB_SUITE_OUT); mkdir -p $(TB_SUITE_OUT); \
+	printf '%s\n' $(1) | xargs -P $(5) -n 1 sh -c '$(MAKE) --no-print-directory \
+	  -f $(TB_DIR)/tb.mk $(2) TEST=$$1 $(3) > $(TB_SUITE_OUT)/$$1.out 2>&1; \
+	  echo $$? > $(TB_SUITE_OUT)/$$1.rc' sh; \
+	failed=""; known=""; for t in $(1); do \
+	  cat $(TB_SUITE_OUT)/$$t.out 2> /dev/null; \
 	  listed=0; grep -Eq "^$$t +($(4)|all) " $(TB_KNOWN) && listed=1; \
-	  if $(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk $(2) TEST=$$t $(3); then \
+	  if [ "$$(cat $(TB_SUITE_OUT)/$$t.rc 2> /dev/null)" = 0 ]; then \
 	    [ $$listed -eq 0 ] || echo "XPASS $$t: listed in $(TB_KNOWN)"; \
 	  elif [ $$listed -eq 1 ]; then known="$$known $$t"; \
 	  else failed="$$failed $$t"; fi; \
@@ -164,9 +190,12 @@ define tb_suite
 endef
 
 # The image is built once before the suite, so parallel tests never race
-# to build it
+# to build it. The team simulator compiles into a shared cache on its first
+# run, so its suites run one test at a time.
+TB_SUITE_JOBS = $(if $(filter team,$(TB_SIM)),1,$(TB_JOBS))
+
 tb-all: $(if $(filter team,$(TB_SIM)),$(TB_OUT)/tb_files.f,$(TB_VL_BIN))
-	$(call tb_suite,$(TB_TESTS),tb-run,,$(TB_SIM))
+	$(call tb_suite,$(TB_TESTS),tb-run,,$(TB_SIM),$(TB_SUITE_JOBS))
 
 tb-all-team:
 	$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk tb-all TB_SIM=team
@@ -174,17 +203,17 @@ tb-all-team:
 tb-rand-team:
 	$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk tb-rand TB_SIM=team
 
-tb-rand:
-	$(call tb_suite,$(TB_RAND_TESTS),tb-run,TB_RAND=1,$(TB_SIM)-rand)
+tb-rand: $(if $(filter team,$(TB_SIM)),$(TB_OUT)/tb_files.f,$(TB_VL_BIN))
+	$(call tb_suite,$(TB_RAND_TESTS),tb-run,TB_RAND=1,$(TB_SIM)-rand,$(TB_SUITE_JOBS))
 
 tb-long:
 	$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk tb-run TEST=runtime TB_SIM=$(TB_SIM)
 
+# Every test with its coverage file in $(TB_OUT)/cov. The Makefile's
+# coverage target merges them with the unit testbenches' files.
 tb-cov-all: $(TB_COV_BIN)
-	-$(call tb_suite,$(TB_TESTS),tb-cov,,verilator)
-	verilator_coverage --write-info $(TB_OUT)/cov/merged.info $(TB_OUT)/cov/*.dat
-	verilator_coverage --annotate $(TB_OUT)/cov/annotated $(TB_OUT)/cov/*.dat > /dev/null
-	$(PYTHON) $(TB_DIR)/tb_cov_summary.py $(TB_OUT)/cov/merged.info | tee $(TB_OUT)/cov/summary.txt
+	@rm -rf $(TB_OUT)/cov
+	$(call tb_suite,$(TB_TESTS),tb-cov,,verilator,$(TB_JOBS))
 
 tb-clean:
 	rm -rf $(TB_OUT)

@@ -1,0 +1,473 @@
+// ============================================================================
+// tb_cover.sv : cover points of the verification plan
+// ============================================================================
+
+`timescale 1ps / 1ps
+
+module tb_cover
+  import nsn_pkg::*;
+(
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input logic                   i_axi_rst_n,
+    input logic                   i_trst_n,
+    input logic                   i_tck,
+    input logic                   i_tms,
+    input logic                   i_tdi,
+    input logic                   i_psel,
+    input logic                   i_done,
+    input logic                   i_test_mode,
+    input logic [NUM_DOMAINS-1:0] i_scan_en,
+    input logic [NUM_DOMAINS-1:0] i_cut_clk,
+    input logic                   i_awvalid,
+    input logic                   i_awready,
+    input logic                   i_wvalid,
+    input logic                   i_arvalid,
+    input logic                   i_arready,
+    input logic                   i_bvalid,
+    input logic                   i_bready,
+    input logic                   i_rvalid,
+    input logic                   i_rready,
+    input logic                   i_rlast,
+
+    // Nets inside the block, listed in the bind statement below
+    input cfg_t                   i_cfg,
+    input logic                   i_run_start,
+    input start_src_e             i_source,
+    input reason_e                i_reason,
+    input logic                   i_seq_abort,
+    input logic                   i_reseed,
+    input logic                   i_sample_ckpt,
+    input logic                   i_pat_load,
+    input logic                   i_mask_swap,
+    input logic [            1:0] i_code_kind,
+    input logic                   i_in_system,
+    input logic                   i_tap_req
+);
+
+  localparam int unsigned CLK_HALF = 2604 / 2;
+
+  // ==========================================================================
+  // Covergroups
+  // ==========================================================================
+  covergroup cg_divide_budget with function sample (div_e divide, budget_e budget);
+    cp_divide: coverpoint divide {
+      bins n2 = {DIV_2, 2'd3};
+      bins n4 = {DIV_4};
+      bins n8 = {DIV_8};
+    }
+    cp_budget: coverpoint budget {
+      bins p50 = {2'd0, 2'd3};
+      bins p25 = {2'd1};
+      bins p12 = {2'd2};
+    }
+  endgroup
+
+  covergroup cg_pulse_mode with function sample (int unsigned domain, int unsigned pulses);
+    cp_domain: coverpoint domain {bins d[] = {[0 : NUM_DOMAINS - 1]};}
+    cp_pulses: coverpoint pulses {
+      bins none = {0};
+      bins single = {1};
+      bins double = {2};
+    }
+    x_domain_pulses: cross cp_domain, cp_pulses;
+  endgroup
+
+  covergroup cg_abort_phase with function sample (int unsigned phase);
+    cp_phase: coverpoint phase {
+      bins shift = {1};
+      bins pre_settle = {2};
+      bins pulse = {3};
+      bins gap = {4};
+      bins post_settle = {5};
+      bins load = {6};
+    }
+  endgroup
+
+  covergroup cg_reseed with function sample (bit on_checkpoint);
+    cp_boundary: coverpoint on_checkpoint {
+      bins between = {1'b0};
+      bins checkpoint = {1'b1};
+    }
+  endgroup
+
+  covergroup cg_reason with function sample (reason_e reason);
+    cp_reason: coverpoint reason {
+      bins none = {RSN_NONE};
+      bins ckpt_fail = {RSN_CKPT_FAIL};
+      bins final_fail = {RSN_FINAL_FAIL};
+      bins desc_ded = {RSN_DESC_DED};
+      bins stream_ded = {RSN_STREAM_DED};
+      bins abort = {RSN_ABORT};
+      bins start_wdog = {RSN_START_WDOG};
+      bins run_wdog = {RSN_RUN_WDOG};
+      bins no_golden = {RSN_NO_GOLDEN};
+      bins desc_invalid = {RSN_DESC_INVALID};
+    }
+  endgroup
+
+  covergroup cg_start_source with function sample (start_src_e source);
+    cp_source: coverpoint source {
+      bins pwr_good = {SRC_PWR_GOOD};
+      bins sm = {SRC_SM};
+      bins apb = {SRC_APB};
+      bins tap = {SRC_TAP};
+    }
+  endgroup
+
+  covergroup cg_mask_code with function sample (logic [1:0] kind);
+    cp_kind: coverpoint kind {
+      bins none = {2'd0};
+      bins one = {2'd1};
+      bins all_but = {2'd2};
+      bins all = {2'd3};
+    }
+  endgroup
+
+  // Reset kinds: 0 i_rst_n, 1 i_axi_rst_n, 2 TRST*, 3 TLR
+  covergroup cg_reset_traffic with function sample (int unsigned kind);
+    cp_kind: coverpoint kind {
+      bins clk_rst = {0};
+      bins axi_rst = {1};
+      bins trst = {2};
+      bins tlr = {3};
+    }
+  endgroup
+
+  covergroup cg_reset_access with function sample (int unsigned kind);
+    cp_kind: coverpoint kind {
+      bins clk_rst = {0};
+      bins axi_rst = {1};
+      bins trst = {2};
+      bins tlr = {3};
+    }
+  endgroup
+
+  covergroup cg_jtag_in_system with function sample (logic [3:0] ir);
+    cp_instruction: coverpoint ir {
+      bins reg_access = {4'h8};
+      bins ate_ctrl = {4'h9};
+    }
+  endgroup
+
+  cg_divide_budget  divide_budget_cov = new;
+  cg_pulse_mode     pulse_mode_cov = new;
+  cg_abort_phase    abort_phase_cov = new;
+  cg_reseed         reseed_cov = new;
+  cg_reason         reason_cov = new;
+  cg_start_source   start_source_cov = new;
+  cg_mask_code      mask_code_cov = new;
+  cg_reset_traffic  reset_traffic_cov = new;
+  cg_reset_access   reset_access_cov = new;
+  cg_jtag_in_system jtag_in_system_cov = new;
+
+  // ==========================================================================
+  // Run events
+  // ==========================================================================
+  logic done_q = 1'b0;
+  logic test_mode_q = 1'b0;
+  logic seq_abort_q = 1'b0;
+  bit   ckpt_in_window = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      if (i_test_mode && !test_mode_q) begin
+        divide_budget_cov.sample(i_cfg.div_sel, i_cfg.budget);
+      end
+      if (i_done && !done_q) begin
+        reason_cov.sample(i_reason);
+      end
+      if (i_run_start) begin
+        start_source_cov.sample(i_source);
+      end
+      if (i_mask_swap && i_cfg.comp_mode && i_cfg.comp_mask_en) begin
+        mask_code_cov.sample(i_code_kind);
+      end
+
+      // A checkpoint sample and a reseed between two load advances share a
+      // window
+      if (i_reseed) begin
+        reseed_cov.sample(ckpt_in_window || i_sample_ckpt);
+      end
+      if (i_pat_load || i_run_start) begin
+        ckpt_in_window <= 1'b0;
+      end else if (i_sample_ckpt) begin
+        ckpt_in_window <= 1'b1;
+      end
+    end
+    done_q      <= i_done;
+    test_mode_q <= i_test_mode;
+  end
+
+  // ==========================================================================
+  // Capture window phases at the pins
+  // ==========================================================================
+  // Pulses are taken from the gated clocks and evaluated half a cycle later,
+  // with scan enable as it was before the edge.
+  localparam int unsigned PH_OFF = 0;
+  localparam int unsigned PH_SHIFT = 1;
+  localparam int unsigned PH_PRE = 2;
+  localparam int unsigned PH_PULSE = 3;
+  localparam int unsigned PH_GAP = 4;
+  localparam int unsigned PH_POST = 5;
+  localparam int unsigned PH_LOAD = 6;
+
+  logic        [NUM_DOMAINS-1:0] pulse_seen = '0;
+  logic        [NUM_DOMAINS-1:0] scan_en_before = '0;
+  int unsigned                   phase = PH_OFF;
+  int unsigned                   pulses_left = 0;
+  int unsigned                   window_pulses [NUM_DOMAINS];
+
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_domain
+    always @(posedge i_cut_clk[d]) begin
+      pulse_seen[d] = 1'b1;
+    end
+  end
+
+  function automatic int unsigned mode_pulses(input pulse_e mode);
+    return (mode == PULSE_SINGLE) ? 1 : (mode == PULSE_DOUBLE) ? 2 : 0;
+  endfunction
+
+  always @(negedge i_clk) begin
+    logic [NUM_DOMAINS-1:0] capture;
+    logic [NUM_DOMAINS-1:0] shift;
+
+    capture    = pulse_seen & ~scan_en_before;
+    shift      = pulse_seen & scan_en_before;
+    pulse_seen = '0;
+
+    if (!i_rst_n || !i_test_mode) begin
+      phase = PH_OFF;
+    end else begin
+      // abort classified by the phase it meets
+      if (i_seq_abort && !seq_abort_q && phase != PH_OFF) begin
+        abort_phase_cov.sample(phase);
+      end
+
+      if (i_scan_en[0]) begin
+        if (shift != '0) begin
+          phase = PH_SHIFT;
+        end else if (phase inside {PH_PRE, PH_PULSE, PH_GAP, PH_POST}) begin
+          phase = PH_LOAD;
+        end
+      end else begin
+        if (phase inside {PH_OFF, PH_SHIFT, PH_LOAD}) begin
+          phase       = PH_PRE;
+          pulses_left = 0;
+          for (int d = 0; d < NUM_DOMAINS; d++) begin
+            pulses_left += mode_pulses(i_cfg.pulse_mode[d]);
+          end
+        end
+        if (capture != '0) begin
+          phase = PH_PULSE;
+          pulses_left -= (pulses_left < $countones(capture)) ? pulses_left : $countones(capture);
+        end else if (phase inside {PH_PULSE, PH_GAP}) begin
+          phase = (pulses_left != 0) ? PH_GAP : PH_POST;
+        end
+      end
+    end
+
+    // pulses of each domain in a window that ends with scan enable rising
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      if (!i_rst_n || !i_test_mode) begin
+        window_pulses[d] = 0;
+      end else begin
+        if (capture[d]) begin
+          window_pulses[d]++;
+        end
+        if (i_scan_en[d] && !scan_en_before[d]) begin
+          pulse_mode_cov.sample(d, window_pulses[d]);
+          window_pulses[d] = 0;
+        end
+      end
+    end
+
+    scan_en_before = i_scan_en;
+    seq_abort_q    = i_seq_abort;
+  end
+
+  // ==========================================================================
+  // Partition-side AXI4 traffic
+  // ==========================================================================
+  int   axi_outstanding = 0;
+  logic axi_traffic;
+
+  always @(posedge i_clk) begin
+    if (!i_axi_rst_n) begin
+      axi_outstanding <= 0;
+    end else begin
+      axi_outstanding <= axi_outstanding + int'(i_awvalid && i_awready) +
+          int'(i_arvalid && i_arready) - int'(i_bvalid && i_bready) -
+          int'(i_rvalid && i_rready && i_rlast);
+    end
+  end
+
+  assign axi_traffic = (axi_outstanding > 0) || i_awvalid || i_wvalid || i_arvalid;
+
+  // ==========================================================================
+  // TAP controller at the pins
+  // ==========================================================================
+  typedef enum logic [3:0] {
+    TLR,
+    RTI,
+    SEL_DR,
+    CAP_DR,
+    SHIFT_DR,
+    EXIT1_DR,
+    PAUSE_DR,
+    EXIT2_DR,
+    UPD_DR,
+    SEL_IR,
+    CAP_IR,
+    SHIFT_IR,
+    EXIT1_IR,
+    PAUSE_IR,
+    EXIT2_IR,
+    UPD_IR
+  } tap_state_e;
+
+  tap_state_e       tap_state = TLR;
+  logic       [3:0] ir_shift = '0;
+  logic       [3:0] ir = 4'h1;
+  int unsigned      tck_since_scan = 99;
+  int unsigned      tck_in_tlr = 0;
+  logic             trst_seen_low = 1'b0;
+
+  function automatic tap_state_e tap_next(input tap_state_e state, input logic tms);
+    unique case (state)
+      TLR:      return tms ? TLR : RTI;
+      RTI:      return tms ? SEL_DR : RTI;
+      SEL_DR:   return tms ? SEL_IR : CAP_DR;
+      CAP_DR:   return tms ? EXIT1_DR : SHIFT_DR;
+      SHIFT_DR: return tms ? EXIT1_DR : SHIFT_DR;
+      EXIT1_DR: return tms ? UPD_DR : PAUSE_DR;
+      PAUSE_DR: return tms ? EXIT2_DR : PAUSE_DR;
+      EXIT2_DR: return tms ? UPD_DR : SHIFT_DR;
+      UPD_DR:   return tms ? SEL_DR : RTI;
+      SEL_IR:   return tms ? TLR : CAP_IR;
+      CAP_IR:   return tms ? EXIT1_IR : SHIFT_IR;
+      SHIFT_IR: return tms ? EXIT1_IR : SHIFT_IR;
+      EXIT1_IR: return tms ? UPD_IR : PAUSE_IR;
+      PAUSE_IR: return tms ? EXIT2_IR : PAUSE_IR;
+      EXIT2_IR: return tms ? UPD_IR : SHIFT_IR;
+      default:  return tms ? SEL_DR : RTI;
+    endcase
+  endfunction
+
+  function automatic bit in_scan(input tap_state_e state);
+    return !(state inside {TLR, RTI, SEL_DR, SEL_IR});
+  endfunction
+
+  always @(posedge i_tck or negedge i_trst_n) begin
+    if (!i_trst_n) begin
+      if (in_scan(tap_state) || i_tap_req) begin
+        if (i_rst_n && i_axi_rst_n) begin
+          reset_traffic_cov.sample(2);
+        end
+      end
+      tap_state     <= TLR;
+      ir            <= 4'h1;
+      trst_seen_low <= 1'b1;
+    end else begin
+      tap_state_e next;
+      next = tap_next(tap_state, i_tms);
+
+      // access right after TRST* or after a one-cycle TLR
+      if (trst_seen_low && tap_state == TLR && !i_tms) begin
+        reset_access_cov.sample(2);
+      end
+      if (!trst_seen_low && tap_state == TLR && tck_in_tlr == 1 && !i_tms) begin
+        reset_access_cov.sample(3);
+      end
+      trst_seen_low <= 1'b0;
+
+      // TLR reached through TMS from an access
+      if (next == TLR && tap_state != TLR && (tck_since_scan <= 5 || i_tap_req) &&
+          i_rst_n && i_axi_rst_n) begin
+        reset_traffic_cov.sample(3);
+      end
+
+      if (tap_state == UPD_DR && i_in_system && (ir == 4'h8 || ir == 4'h9)) begin
+        jtag_in_system_cov.sample(ir);
+      end
+
+      unique case (tap_state)
+        CAP_IR:   ir_shift <= 4'b0101;
+        SHIFT_IR: ir_shift <= {i_tdi, ir_shift[3:1]};
+        UPD_IR:   ir <= ir_shift;
+        TLR:      ir <= 4'h1;
+        default:  ;
+      endcase
+      tck_since_scan <= in_scan(tap_state) ? 0 : tck_since_scan + 1;
+      tck_in_tlr     <= (next == TLR) ? tck_in_tlr + 1 : 0;
+      tap_state      <= next;
+    end
+  end
+
+  // ==========================================================================
+  // Block and AXI4 resets
+  // ==========================================================================
+  logic rst_n_q = 1'b1;
+  logic axi_rst_n_q = 1'b1;
+  logic traffic_q = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (rst_n_q && !i_rst_n && i_axi_rst_n && i_trst_n && traffic_q) begin
+      reset_traffic_cov.sample(0);
+    end
+    if (axi_rst_n_q && !i_axi_rst_n && i_rst_n && i_trst_n && axi_traffic) begin
+      reset_traffic_cov.sample(1);
+    end
+    if (!rst_n_q && i_rst_n && i_psel) begin
+      reset_access_cov.sample(0);
+    end
+    if (!axi_rst_n_q && i_axi_rst_n && (i_awvalid || i_arvalid || i_wvalid)) begin
+      reset_access_cov.sample(1);
+    end
+    rst_n_q     <= i_rst_n;
+    axi_rst_n_q <= i_axi_rst_n;
+    traffic_q   <= i_psel || axi_traffic || i_tap_req || i_test_mode;
+  end
+
+endmodule
+
+// ============================================================================
+// Binding
+// ============================================================================
+// Every reference into the block is listed here.
+bind tb_top tb_cover u_cover (
+    .i_clk        (clk),
+    .i_rst_n      (rst_n),
+    .i_axi_rst_n  (axi_rst_n),
+    .i_trst_n     (tap_trst_n),
+    .i_tck        (tck),
+    .i_tms        (tms),
+    .i_tdi        (tdi),
+    .i_psel       (psel),
+    .i_done       (done),
+    .i_test_mode  (test_mode),
+    .i_scan_en    (scan_en),
+    .i_cut_clk    (cut_clk),
+    .i_awvalid    (part_awvalid),
+    .i_awready    (part_awready),
+    .i_wvalid     (part_wvalid),
+    .i_arvalid    (part_arvalid),
+    .i_arready    (part_arready),
+    .i_bvalid     (part_bvalid),
+    .i_bready     (part_bready),
+    .i_rvalid     (part_rvalid),
+    .i_rready     (part_rready),
+    .i_rlast      (part_rlast),
+    .i_cfg        (u_dut.cfg),
+    .i_run_start  (u_dut.run_start),
+    .i_source     (u_dut.source),
+    .i_reason     (u_dut.reason),
+    .i_seq_abort  (u_dut.seq_abort),
+    .i_reseed     (u_dut.reseed),
+    .i_sample_ckpt(u_dut.sample_ckpt),
+    .i_pat_load   (u_dut.pat_load),
+    .i_mask_swap  (u_dut.mask_swap),
+    .i_code_kind  (u_dut.u_cmp.code_kind),
+    .i_in_system  (u_dut.in_system),
+    .i_tap_req    (u_dut.u_acc.tap_req)
+);
