@@ -1305,6 +1305,7 @@ module tb_top;
   `include "tb_tests_fence.svh"
   `include "tb_tests_comp.svh"
   `include "tb_tests_tap.svh"
+  `include "tb_tests_wdog.svh"
 
   initial begin : main
     int unsigned     value;
@@ -1397,6 +1398,7 @@ module tb_top;
         if (!handled) run_tests_fence(test_name, handled);
         if (!handled) run_tests_comp(test_name, handled);
         if (!handled) run_tests_tap(test_name, handled);
+        if (!handled) run_tests_wdog(test_name, handled);
         if (!handled) $fatal(1, "unknown test %s", test_name);
       end
     endcase
