@@ -46,10 +46,9 @@ lint-slang:
 # ============================================================================
 UNIT_TBS := $(sort $(basename $(notdir $(wildcard dv/unit/tb_*.f))))
 
-# Top-level tests in the four-state simulator and from a random two-state
-# start. The Verilator build of the top-level testbench takes about twenty
-# minutes, so Verilator runs the same tests in the coverage target.
-test: taps-check regs-check unit model-test fixture-check tb-all-team tb-rand-team
+# Top-level tests in Verilator and in the four-state simulator, each from
+# reset and from a random two-state start
+test: taps-check regs-check unit model-test fixture-check tb-all tb-rand tb-all-team tb-rand-team
 
 unit: $(addprefix unit-,$(UNIT_TBS))
 
@@ -88,16 +87,51 @@ elab:
 	  (cat $(BUILD)/elab/elab.log; exit 1)
 	@cat $(BUILD)/elab/elab.log
 
-# Line and branch coverage of the top-level tests in Verilator
-COVERAGE_MIN ?= 90
+# ============================================================================
+# Coverage
+# ============================================================================
+# Line, branch and cover-point coverage over every top-level test and every
+# unit testbench, measured in Verilator
+COVERAGE_MIN     ?= 90
+COVERAGE_EXCLUDE := dv/tb/cov_exclusions.txt
+COV_OUT          := $(BUILD)/cov
+UNIT_VL_OUT      := $(BUILD)/unit_vl
+UNIT_VL_FLAGS    := --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
+                    --timescale 1ns/1ps --x-initial unique --x-assign unique \
+                    --coverage-line --coverage-user -j 1 -I$(BUILD)/unit
 
-coverage: tb-cov-all
-	@awk -v min=$(COVERAGE_MIN) '/^total/ { found = 1; \
-	  if ($$3 + 0 < min || $$6 + 0 < min) { \
-	    printf "FAIL coverage: lines %s %%, branches %s %%, target %s %%\n", $$3, $$6, min; exit 1 } \
-	  printf "PASS coverage: lines %s %%, branches %s %%\n", $$3, $$6 } \
-	  END { if (!found) { print "FAIL coverage: no total line"; exit 1 } }' \
-	  $(TB_OUT)/cov/summary.txt
+.PHONY: vl-unit vl-unit-%
+
+vl-unit: $(addprefix vl-unit-,$(UNIT_TBS))
+
+.SECONDEXPANSION:
+$(UNIT_VL_OUT)/%/V%: dv/unit/%.f $$(shell sed -e 's/\#.*//' dv/unit/$$*.f) | regs-check
+	@rm -rf $(UNIT_VL_OUT)/$*; mkdir -p $(UNIT_VL_OUT)
+	@verilator $(UNIT_VL_FLAGS) --top-module $* -Mdir $(UNIT_VL_OUT)/$* -f dv/unit/$*.f \
+	  > $(UNIT_VL_OUT)/$*.build.log 2>&1 || { tail -20 $(UNIT_VL_OUT)/$*.build.log; exit 1; }
+
+# A unit test in Verilator passes as in the four-state simulator
+vl-unit-%: $(UNIT_VL_OUT)/%/V%
+	@rm -f $(UNIT_VL_OUT)/$*/coverage.dat
+	@$(UNIT_VL_OUT)/$*/V$* +verilator+seed+$(SEED) \
+	  +verilator+coverage+file+$(UNIT_VL_OUT)/$*/coverage.dat > $(UNIT_VL_OUT)/$*.log 2>&1; \
+	rc=$$?; if [ $$rc -ne 0 ] || ! grep -q "^PASS $*" $(UNIT_VL_OUT)/$*.log; then \
+	  tail -20 $(UNIT_VL_OUT)/$*.log; echo "FAIL $* in Verilator"; exit 1; fi; \
+	echo "PASS $* in Verilator"
+
+coverage:
+	@rm -rf $(COV_OUT); mkdir -p $(COV_OUT)
+	@status=0; \
+	$(MAKE) --no-print-directory -j$(TB_JOBS) vl-unit || status=1; \
+	$(MAKE) --no-print-directory -f dv/tb/tb.mk tb-cov-all || status=1; \
+	dats="$$(ls $(UNIT_VL_OUT)/*/coverage.dat $(TB_OUT)/cov/*.dat 2> /dev/null)"; \
+	[ -n "$$dats" ] || { echo "FAIL coverage: no coverage files"; exit 1; }; \
+	verilator_coverage --write-info $(COV_OUT)/merged.info $$dats || exit 1; \
+	verilator_coverage --annotate $(COV_OUT)/annotated $$dats > /dev/null || exit 1; \
+	$(PYTHON) dv/tb/tb_cov_summary.py $(COV_OUT)/merged.info $(COVERAGE_EXCLUDE) \
+	  $(COVERAGE_MIN) $$dats > $(COV_OUT)/summary.txt; \
+	rc=$$?; cat $(COV_OUT)/summary.txt; [ $$rc -eq 0 ] || status=1; \
+	[ $$status -eq 0 ] || echo "FAIL coverage: see the lines above"; exit $$status
 
 clean:
 	rm -rf $(BUILD)
