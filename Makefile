@@ -96,24 +96,40 @@ COVERAGE_MIN     ?= 90
 COVERAGE_EXCLUDE := dv/tb/cov_exclusions.txt
 COV_OUT          := $(BUILD)/cov
 UNIT_VL_OUT      := $(BUILD)/unit_vl
-UNIT_VL_FLAGS    := --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
+UNIT_VL_FLAGS    := --cc --exe --main --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
                     --timescale 1ns/1ps --x-initial unique --x-assign unique \
-                    --coverage-line --coverage-user -j 1 -I$(BUILD)/unit
+                    --coverage-line --coverage-user --output-groups 0 -j 1 -I$(BUILD)/unit
 
-.PHONY: vl-unit vl-unit-%
+.PHONY: vl-unit $(addprefix vl-unit-,$(UNIT_TBS))
 
 vl-unit: $(addprefix vl-unit-,$(UNIT_TBS))
 
+# Every C++ file is compiled on its own (no output groups), so that
+# tb_vl.mk can build the testbench processes unoptimized. The Verilator
+# run-time objects are the same for every unit testbench, so they are
+# compiled with the first one and copied to the others after verilating,
+# which makes the copies newer than the generated make file.
+UNIT_VL_FIRST   := $(firstword $(filter tb_nsn_fence,$(UNIT_TBS)) $(UNIT_TBS))
+UNIT_VL_RUNTIME := verilated.o verilated_cov.o verilated_covergroup.o verilated_timing.o \
+                   verilated_threads.o
+
 .SECONDEXPANSION:
-$(UNIT_VL_OUT)/%/V%: dv/unit/%.f $$(shell sed -e 's/\#.*//' dv/unit/$$*.f) | regs-check
+UNIT_VL_BINS    := $(foreach t,$(UNIT_TBS),$(UNIT_VL_OUT)/$(t)/Vtb)
+
+$(UNIT_VL_BINS): $(UNIT_VL_OUT)/%/Vtb: dv/unit/%.f $$(shell sed -e 's/\#.*//' dv/unit/$$*.f) | regs-check \
+  $$(if $$(filter-out $(UNIT_VL_FIRST),$$*),$(UNIT_VL_OUT)/$(UNIT_VL_FIRST)/Vtb)
 	@rm -rf $(UNIT_VL_OUT)/$*; mkdir -p $(UNIT_VL_OUT)
-	@verilator $(UNIT_VL_FLAGS) --top-module $* -Mdir $(UNIT_VL_OUT)/$* -f dv/unit/$*.f \
+	@verilator $(UNIT_VL_FLAGS) --top-module $* -Mdir $(UNIT_VL_OUT)/$* -o Vtb -f dv/unit/$*.f \
 	  > $(UNIT_VL_OUT)/$*.build.log 2>&1 || { tail -20 $(UNIT_VL_OUT)/$*.build.log; exit 1; }
+	@$(if $(filter-out $(UNIT_VL_FIRST),$*),cp $(addprefix $(UNIT_VL_OUT)/$(UNIT_VL_FIRST)/, \
+	  $(UNIT_VL_RUNTIME)) $(UNIT_VL_OUT)/$*/)
+	@$(MAKE) --no-print-directory -C $(UNIT_VL_OUT)/$* -f $(ROOT)/dv/tb/tb_vl.mk VM_PREFIX=V$* Vtb \
+	  >> $(UNIT_VL_OUT)/$*.build.log 2>&1 || { tail -20 $(UNIT_VL_OUT)/$*.build.log; exit 1; }
 
 # A unit test in Verilator passes as in the four-state simulator
-vl-unit-%: $(UNIT_VL_OUT)/%/V%
+$(addprefix vl-unit-,$(UNIT_TBS)): vl-unit-%: $(UNIT_VL_OUT)/%/Vtb
 	@rm -f $(UNIT_VL_OUT)/$*/coverage.dat
-	@$(UNIT_VL_OUT)/$*/V$* +verilator+seed+$(SEED) \
+	@$(UNIT_VL_OUT)/$*/Vtb +verilator+seed+$(SEED) \
 	  +verilator+coverage+file+$(UNIT_VL_OUT)/$*/coverage.dat > $(UNIT_VL_OUT)/$*.log 2>&1; \
 	rc=$$?; if [ $$rc -ne 0 ] || ! grep -q "^PASS $*" $(UNIT_VL_OUT)/$*.log; then \
 	  tail -20 $(UNIT_VL_OUT)/$*.log; echo "FAIL $* in Verilator"; exit 1; fi; \

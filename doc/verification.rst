@@ -57,8 +57,11 @@ tb_nsn_tap      TAP controller, data registers, crossing, lockout, each reset
 
 The top-level tests run with ``make -f dv/tb/tb.mk tb-run TEST=<name>`` in
 Verilator, or with ``TB_SIM=team`` in the four-state simulator. ``make
-test`` runs every test in both simulators and once more from a random
-two-state start.
+test`` runs every test in both simulators with assertions on, and in each
+once more from a random two-state start on a fixed seed (``TB_SEED``,
+default 1). The run-time test runs in ``make runtime`` and the four-state
+X-source test (``tap_xrun``) in ``make xrun``, both in the four-state
+simulator only.
 
 ======================= =====================================================
 Test                    Checks
@@ -98,6 +101,8 @@ comp_*, mask_*          compression entry, solved cubes at the chain inputs,
                         tester outputs with failing and X chains, mask codes,
                         mask records at their patterns, double-bit error in a
                         mask record
+wdog_run                run watchdog expiry after the grant with RUN_WDOG
+                        reason, the verdict bound, then a full run
 ======================= =====================================================
 
 4 Proofs
@@ -123,13 +128,86 @@ toggle          channel toggling within 2 points of the budget over 1,000
 faultcov        collapsed stuck-at coverage of the key-on run on the fixture
                 against 95 percent
 encode          encoding success of random cubes against 98 percent
-coverage        RTL line and branch coverage against 90 percent
+coverage        RTL line and branch coverage against 90 percent each, and
+                every cover point of section 6
 synth           setup slack at the slow corner at 2,604 ps
 =============== ==============================================================
 
-6 Not Covered
+``make coverage`` runs every top-level test of ``make test`` and every unit
+testbench in Verilator, merges their coverage files and counts the lines
+and branches of the RTL. A line counts as hit when any instance in any run
+executed it, and a branch is one arm of an if or case statement in the
+source, hit when any instance in any run took it. The testbench, the
+fixture netlist and the inserted test-point cells of the fixture are not
+counted. Lines that cannot be
+reached are listed, each with its reason, in ``dv/tb/cov_exclusions.txt``.
+The target fails when an excluded line or branch is hit, so an exclusion
+cannot hide reachable logic. The token arbiter ``nsn_pwr_arb`` runs only in
+the six-instance testbench (``make six``), which is outside the coverage
+run, so it is not measured.
+
+6 Cover Points
+==============
+
+The cover points are covergroups in ``dv/tb/tb_cover.sv``, bound into
+``tb_top``. Verilator collects them with ``--coverage-user``, and ``make
+coverage`` lists every bin as hit or missed and fails on a miss. The groups
+are listed below.
+
+===================== ======================================== ==================================
+Covergroup            Bins                                     Sampled
+===================== ======================================== ==================================
+cg_divide_budget      divide N = 2 (div_sel 0 or 3), 4, 8;     at each rise of o_test_mode, from
+                      budget 50 (0 or 3), 25, 12.5 percent     the record in force
+cg_pulse_mode         pulses of each domain in a capture       at the pins, when the domain's scan
+                      window: none, single, double (4 x 3)     enable rises again after a window
+cg_abort_phase        abort in the shift phase, pre_settle,    at the first cycle of the
+                      a pulse, a gap, post_settle, the load    sequencer abort, phase taken at the
+                      cycle                                    pins against the record's pulses
+cg_reseed             reseed between checkpoints, reseed in    at each reseed
+                      the window of a checkpoint
+cg_reason             every reported reason, codes 0 to 9      at each rise of o_done
+cg_start_source       i_pwr_good, i_sm_start, APB, TAP         at each accepted start
+cg_mask_code          code[15:14] of 0, 1, 2 and 3             at each mask swap of a run with
+                                                               comp_mode and comp_mask_en
+cg_reset_traffic      i_rst_n, i_axi_rst_n, TRST* and TLR,     at the assertion, with the other
+                      each asserted alone in mid-traffic       pin resets high
+cg_reset_access       an access in the first cycle after       at the pins
+                      each reset ends
+cg_jtag_in_system     REG_ACCESS and ATE_CTRL issued during    at Update-DR of a TAP model
+                      an in-system run                         driven from the pins
+===================== ======================================== ==================================
+
+Traffic at a reset is, for i_rst_n, an APB access, a partition-side AXI4
+transaction outstanding, a TAP request in flight or test mode. For
+i_axi_rst_n it is an AXI4 transaction outstanding or a valid raised. For
+TRST* and TLR it is a TAP request in flight or a DR or IR scan, for TLR
+within the last five TCK cycles. The access after a reset is a PSEL in the
+first cycle with i_rst_n high and an AXI4 valid in the first cycle with
+i_axi_rst_n high. A TAP reset ends when the controller leaves
+Test-Logic-Reset, for TRST* at the first TCK edge after the pin rises, and
+the access is the controller going on from Run-Test/Idle to
+Select-DR-Scan at the next edge.
+
+The checker watches the pins wherever they show the event. The nets
+inside the block that it reads are listed below.
+
+============================ ==================================================
+Net in ``nsn_top``           Used for
+============================ ==================================================
+cfg                          divide, budget, pulse modes, compression settings
+run_start, source            start source
+reason                       verdict reason
+seq_abort                    abort into the sequencer
+reseed, sample_ckpt,         reseed and checkpoint in one window
+pat_load
+mask_swap, u_cmp.code_kind   mask-code kind in force at the swap
+in_system                    in-system run
+u_acc.tap_req                TAP request in flight
+============================ ==================================================
+
+7 Not Covered
 =============
 
-Cover points are not yet collected: the coverage target measures line and
-branch coverage only. The synthesized netlist has not been simulated, and
-layout, hold timing and equivalence checks have not been run.
+The synthesized netlist has not been simulated, and layout, hold timing and
+equivalence checks have not been run.

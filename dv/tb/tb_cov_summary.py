@@ -4,11 +4,14 @@
 # =============================================================================
 """Usage: tb_cov_summary.py INFO EXCLUDE MIN DAT...
 
-Prints line and branch coverage per source file under rtl/ from the merged
-lcov file INFO, less the lines listed in EXCLUDE, then every covergroup bin
-counted in the coverage files DAT. Exits 1 when lines or branches are below
-MIN percent, when a bin is missed, when an excluded line was hit, or when
-an input holds nothing to count.
+Prints line and branch coverage per source file under rtl/, less the lines
+listed in EXCLUDE, then every covergroup bin. Lines come from the merged
+lcov file INFO. Branches and bins come from the coverage files DAT, one
+branch for each arm in the source whatever the number of instances and
+images that hold it, since lcov files of different images number the same
+arm differently. Exits 1 when lines or branches are below MIN percent,
+when a bin is missed, when an excluded line was hit, or when an input
+holds nothing to count.
 """
 
 import glob
@@ -29,17 +32,10 @@ def read_info(path):
                 at = name.find(PREFIX)
                 current = files.setdefault(name[at:], {"lines": {}, "branches": {}}) \
                     if at >= 0 else None
-            elif current is None:
-                continue
-            elif line.startswith("DA:"):
+            elif current is not None and line.startswith("DA:"):
                 number, hits = line[3:].split(",")[:2]
                 lines = current["lines"]
                 lines[int(number)] = lines.get(int(number), 0) + int(hits)
-            elif line.startswith("BRDA:"):
-                number, block, branch, hits = line[5:].split(",")
-                key = (int(number), block, branch)
-                count = 0 if hits == "-" else int(hits)
-                current["branches"][key] = current["branches"].get(key, 0) + count
     return files
 
 
@@ -61,7 +57,8 @@ def read_exclusions(path):
     return exclusions
 
 
-def read_points(paths):
+def read_points(paths, files):
+    """Adds the branch arms under PREFIX to files, returns the bins."""
     points = {}
     pattern = re.compile(r"^C '(.*)' (\d+)$")
     for path in paths:
@@ -72,10 +69,13 @@ def read_points(paths):
                     continue
                 fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")
                               if "\x02" in item)
-                if fields.get("t") != "covergroup":
-                    continue
-                name = fields["h"]
-                points[name] = points.get(name, 0) + int(match.group(2))
+                hits = int(match.group(2))
+                if fields.get("t") == "covergroup":
+                    points[fields["h"]] = points.get(fields["h"], 0) + hits
+                elif fields.get("t") == "branch" and fields.get("f", "").startswith(PREFIX):
+                    branches = files.setdefault(fields["f"], {"lines": {}, "branches": {}})
+                    key = (int(fields["l"]), fields["n"], fields["o"])
+                    branches["branches"][key] = branches["branches"].get(key, 0) + hits
     return points
 
 
@@ -90,6 +90,7 @@ def main():
     files = read_info(info)
     if not files:
         raise SystemExit(f"FAIL coverage: no source under {PREFIX} in {info}")
+    points = read_points(dats, files)
     failed = []
 
     # exclusions
@@ -136,7 +137,6 @@ def main():
         failed.append(f"lines {line_pct:.1f} %, branches {branch_pct:.1f} %, target {minimum:g} %")
 
     # cover points
-    points = read_points(dats)
     if not points:
         failed.append("no cover point in the coverage files")
     print()

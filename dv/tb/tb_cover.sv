@@ -217,6 +217,7 @@ module tb_cover
   int unsigned                   phase = PH_OFF;
   int unsigned                   pulses_left = 0;
   int unsigned                   window_pulses [NUM_DOMAINS];
+  logic        [NUM_DOMAINS-1:0] window_open = '0;
 
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_domain
     always @(posedge i_cut_clk[d]) begin
@@ -244,6 +245,7 @@ module tb_cover
         abort_phase_cov.sample(phase);
       end
 
+      // a window opens only behind a shift phase
       if (i_scan_en[0]) begin
         if (shift != '0) begin
           phase = PH_SHIFT;
@@ -251,33 +253,40 @@ module tb_cover
           phase = PH_LOAD;
         end
       end else begin
-        if (phase inside {PH_OFF, PH_SHIFT, PH_LOAD}) begin
+        if (phase == PH_SHIFT) begin
           phase       = PH_PRE;
           pulses_left = 0;
           for (int d = 0; d < NUM_DOMAINS; d++) begin
             pulses_left += mode_pulses(i_cfg.pulse_mode[d]);
           end
         end
-        if (capture != '0) begin
-          phase = PH_PULSE;
-          pulses_left -= (pulses_left < $countones(capture)) ? pulses_left : $countones(capture);
-        end else if (phase inside {PH_PULSE, PH_GAP}) begin
-          phase = (pulses_left != 0) ? PH_GAP : PH_POST;
+        if (phase inside {PH_PRE, PH_PULSE, PH_GAP, PH_POST}) begin
+          if (capture != '0) begin
+            phase = PH_PULSE;
+            pulses_left -= (pulses_left < $countones(capture)) ? pulses_left :
+                $countones(capture);
+          end else if (phase inside {PH_PULSE, PH_GAP}) begin
+            phase = (pulses_left != 0) ? PH_GAP : PH_POST;
+          end
         end
       end
     end
 
-    // pulses of each domain in a window that ends with scan enable rising
+    // pulses of each domain in a window that scan enable closes again
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       if (!i_rst_n || !i_test_mode) begin
         window_pulses[d] = 0;
+        window_open[d]   = 1'b0;
       end else begin
         if (capture[d]) begin
           window_pulses[d]++;
         end
-        if (i_scan_en[d] && !scan_en_before[d]) begin
-          pulse_mode_cov.sample(d, window_pulses[d]);
+        if (scan_en_before[d] && !i_scan_en[d]) begin
           window_pulses[d] = 0;
+          window_open[d]   = 1'b1;
+        end else if (i_scan_en[d] && !scan_en_before[d] && window_open[d]) begin
+          pulse_mode_cov.sample(d, window_pulses[d]);
+          window_open[d] = 1'b0;
         end
       end
     end
@@ -330,8 +339,9 @@ module tb_cover
   logic       [3:0] ir_shift = '0;
   logic       [3:0] ir = 4'h1;
   int unsigned      tck_since_scan = 99;
-  int unsigned      tck_in_tlr = 0;
   logic             trst_seen_low = 1'b0;
+  logic             tlr_from_trst = 1'b1;
+  int unsigned      access_pending = 0;
 
   function automatic tap_state_e tap_next(input tap_state_e state, input logic tms);
     unique case (state)
@@ -358,33 +368,39 @@ module tb_cover
     return !(state inside {TLR, RTI, SEL_DR, SEL_IR});
   endfunction
 
+  // The reset ends when the controller leaves Test-Logic-Reset, at the
+  // first TCK edge after TRST* for the pin reset. An access then starts in
+  // the next cycle with Run-Test/Idle left for Select-DR-Scan.
   always @(posedge i_tck or negedge i_trst_n) begin
     if (!i_trst_n) begin
-      if (in_scan(tap_state) || i_tap_req) begin
-        if (i_rst_n && i_axi_rst_n) begin
-          reset_traffic_cov.sample(2);
-        end
+      if ((in_scan(tap_state) || i_tap_req) && i_rst_n && i_axi_rst_n) begin
+        reset_traffic_cov.sample(2);
       end
-      tap_state     <= TLR;
-      ir            <= 4'h1;
-      trst_seen_low <= 1'b1;
+      tap_state      <= TLR;
+      ir             <= 4'h1;
+      trst_seen_low  <= 1'b1;
+      tlr_from_trst  <= 1'b1;
+      access_pending <= 0;
     end else begin
       tap_state_e next;
       next = tap_next(tap_state, i_tms);
 
-      // access right after TRST* or after a one-cycle TLR
-      if (trst_seen_low && tap_state == TLR && !i_tms) begin
-        reset_access_cov.sample(2);
+      if (tap_state == RTI && access_pending != 0 && i_tms) begin
+        reset_access_cov.sample(access_pending);
       end
-      if (!trst_seen_low && tap_state == TLR && tck_in_tlr == 1 && !i_tms) begin
-        reset_access_cov.sample(3);
+      if (tap_state == TLR && !i_tms) begin
+        access_pending <= !tlr_from_trst ? 3 : trst_seen_low ? 2 : 0;
+      end else begin
+        access_pending <= 0;
       end
       trst_seen_low <= 1'b0;
 
-      // TLR reached through TMS from an access
-      if (next == TLR && tap_state != TLR && (tck_since_scan <= 5 || i_tap_req) &&
-          i_rst_n && i_axi_rst_n) begin
-        reset_traffic_cov.sample(3);
+      // Test-Logic-Reset reached through TMS, from an access
+      if (next == TLR && tap_state != TLR) begin
+        tlr_from_trst <= 1'b0;
+        if ((tck_since_scan <= 5 || i_tap_req) && i_rst_n && i_axi_rst_n) begin
+          reset_traffic_cov.sample(3);
+        end
       end
 
       if (tap_state == UPD_DR && i_in_system && (ir == 4'h8 || ir == 4'h9)) begin
@@ -399,7 +415,6 @@ module tb_cover
         default:  ;
       endcase
       tck_since_scan <= in_scan(tap_state) ? 0 : tck_since_scan + 1;
-      tck_in_tlr     <= (next == TLR) ? tck_in_tlr + 1 : 0;
       tap_state      <= next;
     end
   end

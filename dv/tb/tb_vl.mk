@@ -4,11 +4,12 @@
 
 include $(VM_PREFIX).mk
 
-# The testbench's initial processes are each one coroutine with every task
-# inlined, and the main one holds every test. The compiler takes over eight
-# minutes on it at -Os and under one at -O0, so these files are built
-# unoptimized and without the precompiled header, which is only valid at the
-# optimization level it was built with. The design keeps -Os.
+# A testbench's initial processes are each one coroutine with every task
+# inlined, and the main one of tb_top holds every test. The compiler takes
+# over fifteen minutes on that one at -Os and about one at -O0, so these
+# files are built unoptimized and without the precompiled header, which is
+# only valid at the optimization level it was built with. The design keeps
+# -Os.
 TB_PROCESS_OBJS := $(patsubst %.cpp,%.o,$(shell grep -l '___eval_initial__TOP__Vtiming' \
                      $(VM_PREFIX)___024root__*.cpp 2> /dev/null))
 
