@@ -164,19 +164,22 @@ tb-cases:
 	@$(if $(TB_CASE_LIST),$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk \
 	  $(call tb_suite_cases,$(TB_CASE_LIST)) > /dev/null)
 
-# Runs a list of tests (1) through a target (2) with settings (3), $(5) at a
-# time. A failure listed in known_issues.txt under the suite's key (4) or
-# "all" is reported and does not fail the suite. The output of each test is
-# printed in list order once all have run.
+# Runs a list of tests (1) through a target (2) with settings (3), TB_JOBS
+# at a time. The first test runs alone, because the team simulator compiles
+# into its cache on its first run. A failure listed in known_issues.txt
+# under the suite's key (4) or "all" is reported and does not fail the
+# suite. The output of each test is printed in list order once all have
+# run.
 TB_KNOWN := $(TB_DIR)/known_issues.txt
 TB_SUITE_OUT = $(TB_OUT)/suite/$(4)
+TB_SUITE_RUN = xargs -n 1 sh -c '$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk $(2) TEST=$$1 \
+               $(3) > $(TB_SUITE_OUT)/$$1.out 2>&1; echo $$? > $(TB_SUITE_OUT)/$$1.rc' sh
 
 define tb_suite
 @$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk -j$(TB_JOBS) tb-cases TB_CASE_LIST="$(1)" || exit 1; \
 	rm -rf $(TB_SUITE_OUT); mkdir -p $(TB_SUITE_OUT); \
-	printf '%s\n' $(1) | xargs -P $(5) -n 1 sh -c '$(MAKE) --no-print-directory \
-	  -f $(TB_DIR)/tb.mk $(2) TEST=$$1 $(3) > $(TB_SUITE_OUT)/$$1.out 2>&1; \
-	  echo $$? > $(TB_SUITE_OUT)/$$1.rc' sh; \
+	printf '%s\n' $(firstword $(1)) | $(TB_SUITE_RUN); \
+	printf '%s\n' $(wordlist 2,$(words $(1)),$(1)) | $(TB_SUITE_RUN:xargs=xargs -P $(TB_JOBS)); \
 	failed=""; known=""; for t in $(1); do \
 	  cat $(TB_SUITE_OUT)/$$t.out 2> /dev/null; \
 	  listed=0; grep -Eq "^$$t +($(4)|all) " $(TB_KNOWN) && listed=1; \
@@ -190,12 +193,9 @@ define tb_suite
 endef
 
 # The image is built once before the suite, so parallel tests never race
-# to build it. The team simulator compiles into a shared cache on its first
-# run, so its suites run one test at a time.
-TB_SUITE_JOBS = $(if $(filter team,$(TB_SIM)),1,$(TB_JOBS))
-
+# to build it
 tb-all: $(if $(filter team,$(TB_SIM)),$(TB_OUT)/tb_files.f,$(TB_VL_BIN))
-	$(call tb_suite,$(TB_TESTS),tb-run,,$(TB_SIM),$(TB_SUITE_JOBS))
+	$(call tb_suite,$(TB_TESTS),tb-run,,$(TB_SIM))
 
 tb-all-team:
 	$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk tb-all TB_SIM=team
@@ -204,7 +204,7 @@ tb-rand-team:
 	$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk tb-rand TB_SIM=team
 
 tb-rand: $(if $(filter team,$(TB_SIM)),$(TB_OUT)/tb_files.f,$(TB_VL_BIN))
-	$(call tb_suite,$(TB_RAND_TESTS),tb-run,TB_RAND=1,$(TB_SIM)-rand,$(TB_SUITE_JOBS))
+	$(call tb_suite,$(TB_RAND_TESTS),tb-run,TB_RAND=1,$(TB_SIM)-rand)
 
 tb-long:
 	$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk tb-run TEST=runtime TB_SIM=$(TB_SIM)
@@ -213,7 +213,7 @@ tb-long:
 # coverage target merges them with the unit testbenches' files.
 tb-cov-all: $(TB_COV_BIN)
 	@rm -rf $(TB_OUT)/cov
-	$(call tb_suite,$(TB_TESTS),tb-cov,,verilator,$(TB_JOBS))
+	$(call tb_suite,$(TB_TESTS),tb-cov,,verilator)
 
 tb-clean:
 	rm -rf $(TB_OUT)
