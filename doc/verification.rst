@@ -133,8 +133,8 @@ coverage        RTL line and branch coverage against 90 percent each, and
 synth           setup slack at the slow corner at 2,604 ps
 =============== ==============================================================
 
-``make coverage`` runs every top-level test of ``make test`` and every unit
-testbench in Verilator, merges their coverage files and counts the lines
+``make coverage`` runs every top-level test of ``make test`` once, from
+reset, and every unit testbench in Verilator, merges their coverage files and counts the lines
 and branches of the RTL. A line counts as hit when any instance in any run
 executed it, and a branch is one arm of an if or case statement in the
 source, hit when any instance in any run took it. The testbench, the
