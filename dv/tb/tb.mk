@@ -79,9 +79,9 @@ tb_case_files = $(foreach c,$(call tb_cases,$(1)),$(TB_OUT)/$(c)/expected.hex)
 # ============================================================================
 # Verilator build
 # ============================================================================
-# One image serves the test suites and the coverage target. It counts line,
-# branch and cover-point hits, which costs little run time and saves a
-# second build. Verilator writes the C++ and tb_vl.mk compiles it.
+# One image serves the test suites and the coverage target, so it counts
+# line, branch and cover-point hits and is built once. Verilator writes the
+# C++ and tb_vl.mk compiles it.
 TB_VL_COMMON := --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
                 --timescale 1ps/1ps --x-initial unique --x-assign unique \
                 --top-module tb_top -j $(TB_JOBS) -I$(TB_DIR)
