@@ -129,8 +129,9 @@ tests run by ``make tb-run TEST=<name>``, or proofs of ``make formal``.
      - Per-pattern masks in compression mode as 16 advances of 8 bits plus
        8 initialization advances did not fit the capture window at N = 2.
      - low
-     - A 16-bit mask code in two advances, ORed with the static mask. The
-       window per divide is stated in the specification.
+     - A 16-bit mask code, ORed with the static mask, carried on tester
+       words that are injected anyway, so it costs no advance (see DR-14).
+       The window per divide is stated in the specification.
      - Top-level ``comp_masks``, ``unit-tb_nsn_cmp``, ``unit-tb_nsn_seq``.
    * - DR-13
      - The first stimulus bit of a reseeded pattern was computed from the
@@ -251,8 +252,9 @@ specification, and each covering test fails on the design before the fix.
        one before, and the window is exactly (I + 1)N. The settings that
        stretch it are stated with their window length.
      - Top-level ``comp_period_n2``, ``comp_period_n4``,
-       ``comp_period_n8`` and their ``_mask`` variants, ``comp_init_i11``,
-       ``comp_wait_n4``; ``unit-tb_nsn_seq``.
+       ``comp_period_n8`` and their ``_mask`` variants, ``comp_mask_i2``,
+       ``comp_init_i11``, ``comp_short_ckpt``, ``comp_wait_n4``;
+       ``unit-tb_nsn_seq``.
    * - C-1
      - Six instances start together at ignition. The start watchdog reset
        value of 4,000,000 cycles was less than one key-on run of about 8.8
