@@ -1,0 +1,289 @@
+// ============================================================================
+// gld_order.sv : proof harness for the OTP stream order
+// ============================================================================
+
+module gld_order
+  import nsn_pkg::*;
+#(
+    parameter logic [OTP_ADDR_W-1:0] BASE = 16'hFFF0,
+    parameter int unsigned           PATTERNS = 4,
+    parameter int unsigned           INTERVAL = 1,
+    parameter int unsigned           RESEEDS = 2,
+    parameter int unsigned           MASKS = 3
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [OTP_ADDR_W-1:0] track_addr,
+    input logic                  otp_gnt,
+    input logic                  otp_rvalid,
+    input logic [OTP_ADDR_W-1:0] otp_raddr,
+    input logic [ OTP_ECC_W-1:0] otp_check,
+    input logic                  fetch_start,
+    input logic                  run_active,
+    input logic                  seed_ready,
+    input logic                  golden_ready,
+    input logic                  mask_ready
+);
+
+  localparam int unsigned CNT_W = 4;
+
+  typedef logic [CNT_W-1:0] count_t;
+
+  // ==========================================================================
+  // Image
+  // ==========================================================================
+  // One symbolic word reads all ones and every other stream word reads zero,
+  // so a delivered record shows where the tracked word went. The descriptor
+  // words read as a valid descriptor.
+  localparam logic [OTP_DATA_W-1:0] MARK = '1;
+
+  function automatic logic [OTP_DATA_W-1:0] image(input logic [OTP_ADDR_W-1:0] base,
+                                                  input logic [OTP_ADDR_W-1:0] track,
+                                                  input logic [OTP_ADDR_W-1:0] addr);
+    if (addr == track) begin
+      image = MARK;
+    end else if (addr == base) begin
+      image = DESC_MARKER;
+    end else if (addr == base + 1'b1 || addr == base + 2'd2) begin
+      image = OTP_DATA_W'(1);
+    end else begin
+      image = '0;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Unit under proof
+  // ==========================================================================
+  cfg_t                  cfg;
+  logic                  otp_req;
+  logic [OTP_ADDR_W-1:0] otp_addr;
+  logic [OTP_DATA_W-1:0] word;
+  logic [  OTP_CW_W-1:0] otp_rdata;
+  logic                  seed_valid;
+  seed_rec_t             seed;
+  logic                  golden_valid;
+  logic [    MISR_W-1:0] golden;
+  logic                  mask_valid;
+  mask_rec_t             mask;
+
+  always_comb begin
+    cfg               = '0;
+    cfg.pat_count     = PAT_W'(PATTERNS);
+    cfg.shift_len     = LEN_W'(1);
+    cfg.ckpt_interval = CNT16_W'(INTERVAL);
+    cfg.reseed_count  = CNT16_W'(RESEEDS);
+    cfg.mask_count    = CNT16_W'(MASKS);
+  end
+
+  assign word      = image(BASE, track_addr, otp_raddr);
+  assign otp_rdata = {otp_check, word};
+
+  nsn_gld u_gld (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_otp_base     (BASE),
+      .o_otp_req      (otp_req),
+      .o_otp_addr     (otp_addr),
+      .i_otp_gnt      (otp_gnt),
+      .i_otp_rvalid   (otp_rvalid),
+      .i_otp_raddr    (otp_raddr),
+      .i_otp_rdata    (otp_rdata),
+      .i_fetch_start  (fetch_start),
+      .i_reg_run      (1'b0),
+      .i_run_active   (run_active),
+      .o_desc_done    (),
+      .o_desc_err     (),
+      .o_desc_ded     (),
+      .o_stream_ded   (),
+      .i_cfg          (cfg),
+      .o_cfg_we       (),
+      .o_cfg          (),
+      .i_reg_seed     ('0),
+      .i_reg_golden   ('0),
+      .i_reg_golden_en(1'b0),
+      .o_seed_valid   (seed_valid),
+      .o_seed         (seed),
+      .i_seed_ready   (seed_ready),
+      .o_golden_valid (golden_valid),
+      .o_golden       (golden),
+      .i_golden_ready (golden_ready),
+      .o_mask_valid   (mask_valid),
+      .o_mask         (mask),
+      .i_mask_ready   (mask_ready),
+      .o_sec_count    (),
+      .o_sec_addr_vld (),
+      .o_sec_addr     (),
+      .o_ded_addr_vld (),
+      .o_ded_addr     (),
+      .o_sec_event    (),
+      .o_ded_event    ()
+  );
+
+  // ==========================================================================
+  // Reference place of the tracked word
+  // ==========================================================================
+  // Image layout of the specification: initial seed at words 16 and 17,
+  // final golden at 18 and 19, K checkpoint goldens from word 20, then R
+  // reseed records of three words and M mask records of five.
+  typedef enum logic [1:0] {
+    PLACE_NONE   = 2'd0,
+    PLACE_GOLDEN = 2'd1,
+    PLACE_SEED   = 2'd2,
+    PLACE_MASK   = 2'd3
+  } place_e;
+
+  count_t                ckpt_total;
+  logic [OTP_ADDR_W-1:0] offset;
+  logic [           6:0] rel;
+  place_e                track_stream;
+  count_t                track_record;
+  logic [           2:0] track_lane;
+
+  assign ckpt_total = (INTERVAL == '0) ? '0 : count_t'(PATTERNS / INTERVAL);
+  assign offset     = track_addr - BASE;
+
+  always_comb begin
+    track_stream = PLACE_NONE;
+    track_record = '0;
+    track_lane   = '0;
+    rel          = '0;
+    if (offset == OTP_ADDR_W'(OFS_SEED) || offset == OTP_ADDR_W'(OFS_SEED + 1)) begin
+      track_stream = PLACE_SEED;
+      track_lane   = 3'(offset - OTP_ADDR_W'(OFS_SEED - 1));
+    end else if (offset == OTP_ADDR_W'(OFS_GOLDEN) || offset == OTP_ADDR_W'(OFS_GOLDEN + 1)) begin
+      track_stream = PLACE_GOLDEN;
+      track_record = ckpt_total;
+      track_lane   = 3'(offset - OTP_ADDR_W'(OFS_GOLDEN));
+    end else if (offset >= OTP_ADDR_W'(OFS_STREAMS) && offset < OTP_ADDR_W'(OFS_STREAMS + 64)) begin
+      rel = 7'(offset - OTP_ADDR_W'(OFS_STREAMS));
+      if (rel < 7'(2 * ckpt_total)) begin
+        track_stream = PLACE_GOLDEN;
+        track_record = count_t'(rel / 2);
+        track_lane   = 3'(rel % 2);
+      end else if (rel < 7'(2 * ckpt_total + 3 * RESEEDS)) begin
+        rel          = rel - 7'(2 * ckpt_total);
+        track_stream = PLACE_SEED;
+        track_record = count_t'(rel / 3) + 1'b1;
+        track_lane   = 3'(rel % 3);
+      end else if (rel < 7'(2 * ckpt_total + 3 * RESEEDS + 5 * MASKS)) begin
+        rel          = rel - 7'(2 * ckpt_total + 3 * RESEEDS);
+        track_stream = PLACE_MASK;
+        track_record = count_t'(rel / 5);
+        track_lane   = 3'(rel % 5);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Scoreboard
+  // ==========================================================================
+  // Lane 0 of a reseed or mask record is the pattern word, and the initial
+  // seed has lanes 1 and 2 only.
+  logic                  init_r = 1'b1;
+  logic                  kill;
+  logic                  run_r;
+  count_t                golden_idx_r;
+  count_t                seed_idx_r;
+  count_t                mask_idx_r;
+  logic                  golden_pop;
+  logic                  seed_pop;
+  logic                  mask_pop;
+  logic [           1:0] golden_marks;
+  logic [           2:0] seed_marks;
+  logic [           4:0] mask_marks;
+  logic [           1:0] golden_want;
+  logic [           2:0] seed_want;
+  logic [           4:0] mask_want;
+
+  assign kill       = !run_active || fetch_start;
+  assign golden_pop = rst_n && !kill && golden_valid && golden_ready;
+  assign seed_pop   = rst_n && !kill && seed_valid && seed_ready;
+  assign mask_pop   = rst_n && !kill && mask_valid && mask_ready;
+
+  always_comb begin
+    golden_marks = {&golden[63:32], &golden[31:0]};
+    seed_marks   = {&seed.seed[63:32], &seed.seed[31:0], &seed.pat};
+    mask_marks   = {&mask.mask[127:96], &mask.mask[95:64], &mask.mask[63:32],
+                    &mask.mask[31:0], &mask.pat};
+    golden_want  = '0;
+    seed_want    = '0;
+    mask_want    = '0;
+    if (track_stream == PLACE_GOLDEN && track_record == golden_idx_r) begin
+      golden_want[track_lane] = 1'b1;
+    end
+    if (track_stream == PLACE_SEED && track_record == seed_idx_r) begin
+      seed_want[track_lane] = 1'b1;
+    end
+    if (track_stream == PLACE_MASK && track_record == mask_idx_r) begin
+      mask_want[track_lane] = 1'b1;
+    end
+  end
+
+  // A run starts at a fetch start and ends at any flush or reset
+  always @(posedge clk) begin
+    init_r <= 1'b0;
+    if (!rst_n || kill) begin
+      run_r        <= rst_n && fetch_start;
+      golden_idx_r <= '0;
+      seed_idx_r   <= '0;
+      mask_idx_r   <= '0;
+    end else begin
+      golden_idx_r <= golden_idx_r + count_t'(golden_pop);
+      seed_idx_r   <= seed_idx_r + count_t'(seed_pop);
+      mask_idx_r   <= mask_idx_r + count_t'(mask_pop);
+    end
+  end
+
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+  // The OTP answers with the word of whatever address it echoes, so a late
+  // response, a duplicate or one left from before a reset is still a word
+  // of the image. Check bits are free with a zero syndrome, so correction
+  // and the error log are left out.
+  logic [OTP_ADDR_W-1:0] track_addr_q;
+
+  always @(posedge clk) begin
+    track_addr_q <= track_addr;
+  end
+
+  always_comb begin
+    if (init_r) begin
+      assume (!rst_n);
+    end else begin
+      assume (track_addr == track_addr_q);
+    end
+    assume (!fetch_start || run_active);
+    assume (u_gld.u_secded.syndrome == '0);
+    assume (track_addr != BASE);
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (!init_r && rst_n) begin
+      // nothing outside a run
+      if (!run_r) begin
+        assert (!golden_valid && !seed_valid && !mask_valid);
+      end
+
+      // the tracked word only in its own lane of its own record, and no
+      // record beyond the last of each stream
+      if (golden_pop) begin
+        assert (golden_idx_r <= ckpt_total);
+        assert (golden_marks == golden_want);
+      end
+      if (seed_pop) begin
+        assert (seed_idx_r <= count_t'(RESEEDS));
+        assert (seed_marks == seed_want);
+        assert (seed_idx_r != '0 || seed.pat == '0);
+      end
+      if (mask_pop) begin
+        assert (mask_idx_r < count_t'(MASKS));
+        assert (mask_marks == mask_want);
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,124 @@
+// ============================================================================
+// gld_port.sv : proof harness for the OTP response matching
+// ============================================================================
+
+module gld_port
+  import nsn_pkg::*;
+#(
+    parameter int unsigned TAG_W = 7
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  kill,
+    input logic                  word_avail,
+    input logic [OTP_ADDR_W-1:0] word_addr,
+    input logic [     TAG_W-1:0] word_tag,
+    input logic                  otp_gnt,
+    input logic                  otp_rvalid,
+    input logic [OTP_ADDR_W-1:0] otp_raddr,
+    input logic [           2:0] track
+);
+
+  typedef logic [2:0] index_t;
+
+  // ==========================================================================
+  // Unit under proof
+  // ==========================================================================
+  // The codeword carries the address it answers, as the OTP word of that
+  // address would.
+  logic                  issue;
+  logic                  otp_req;
+  logic [OTP_ADDR_W-1:0] otp_addr;
+  logic                  rsp_valid;
+  logic [OTP_ADDR_W-1:0] rsp_addr;
+  logic [     TAG_W-1:0] rsp_tag;
+  logic [  OTP_CW_W-1:0] rsp_code;
+
+  nsn_gld_port #(
+      .TAG_W(TAG_W)
+  ) u_port (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_kill      (kill),
+      .i_word_avail(word_avail),
+      .i_word_addr (word_addr),
+      .i_word_tag  (word_tag),
+      .o_issue     (issue),
+      .o_otp_req   (otp_req),
+      .o_otp_addr  (otp_addr),
+      .i_otp_gnt   (otp_gnt),
+      .i_otp_rvalid(otp_rvalid),
+      .i_otp_raddr (otp_raddr),
+      .i_otp_rdata (OTP_CW_W'(otp_raddr)),
+      .o_rsp_valid (rsp_valid),
+      .o_rsp_addr  (rsp_addr),
+      .o_rsp_tag   (rsp_tag),
+      .o_rsp_code  (rsp_code)
+  );
+
+  // ==========================================================================
+  // Reference
+  // ==========================================================================
+  // Issues are numbered modulo 8, far more than the three that can be open.
+  // next_use is the oldest issue not yet used and not retired by a flush.
+  logic                  init_r = 1'b1;
+  index_t                issue_count_r;
+  index_t                next_use_r;
+  logic                  track_open_r;
+  logic [OTP_ADDR_W-1:0] track_addr_r;
+  logic [     TAG_W-1:0] track_tag_r;
+
+  always @(posedge clk) begin
+    init_r <= 1'b0;
+    if (!rst_n) begin
+      issue_count_r <= '0;
+      next_use_r    <= '0;
+      track_open_r  <= 1'b0;
+    end else begin
+      if (issue) begin
+        issue_count_r <= issue_count_r + 1'b1;
+      end
+      if (issue && issue_count_r == track) begin
+        track_open_r <= 1'b1;
+        track_addr_r <= word_addr;
+        track_tag_r  <= word_tag;
+      end else if (kill || (rsp_valid && next_use_r == track)) begin
+        track_open_r <= 1'b0;
+      end
+      if (kill) begin
+        next_use_r <= issue_count_r;
+      end else if (rsp_valid) begin
+        next_use_r <= next_use_r + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+  // Grants, responses and their addresses are free, so late, early,
+  // repeated and stale responses are all allowed.
+  always_comb begin
+    if (init_r) begin
+      assume (!rst_n);
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (!init_r && rst_n) begin
+      // a response is used only for an open read, the oldest one
+      if (rsp_valid) begin
+        assert (next_use_r != issue_count_r);
+        if (next_use_r == track) begin
+          assert (track_open_r);
+          assert (rsp_addr == track_addr_r && rsp_tag == track_tag_r);
+          assert (rsp_code == OTP_CW_W'(track_addr_r));
+        end
+      end
+    end
+  end
+
+endmodule
