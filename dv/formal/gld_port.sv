@@ -62,6 +62,7 @@ module gld_port
   // Issues are numbered modulo 8, far more than the three that can be open.
   // next_use is the oldest issue not yet used and not retired by a flush.
   logic                  init_r = 1'b1;
+  index_t                track_q;
   index_t                issue_count_r;
   index_t                next_use_r;
   logic                  track_open_r;
@@ -69,7 +70,8 @@ module gld_port
   logic [     TAG_W-1:0] track_tag_r;
 
   always @(posedge clk) begin
-    init_r <= 1'b0;
+    init_r  <= 1'b0;
+    track_q <= track;
     if (!rst_n) begin
       issue_count_r <= '0;
       next_use_r    <= '0;
@@ -101,6 +103,8 @@ module gld_port
   always_comb begin
     if (init_r) begin
       assume (!rst_n);
+    end else begin
+      assume (track == track_q);
     end
   end
 
