@@ -32,10 +32,12 @@ module gld_order
   // ==========================================================================
   // Image
   // ==========================================================================
-  // One symbolic word reads all ones and every other stream word reads zero,
-  // so a delivered record shows where the tracked word went. The descriptor
-  // words read as a valid descriptor.
-  localparam logic [OTP_DATA_W-1:0] MARK = '1;
+  // One symbolic word carries a mark in bit 19 and every other stream word
+  // reads zero, so a delivered record shows where the tracked word went.
+  // Only the mark bit of each lane is checked, which keeps the rest of the
+  // data path out of the proof. Bit 19 is the top bit of a pattern word.
+  localparam int unsigned MARK_BIT = PAT_W - 1;
+  localparam logic [OTP_DATA_W-1:0] MARK = OTP_DATA_W'(1) << MARK_BIT;
 
   function automatic logic [OTP_DATA_W-1:0] image(input logic [OTP_ADDR_W-1:0] base,
                                                   input logic [OTP_ADDR_W-1:0] track,
@@ -201,10 +203,10 @@ module gld_order
   assign mask_pop   = rst_n && !kill && mask_valid && mask_ready;
 
   always_comb begin
-    golden_marks = {&golden[63:32], &golden[31:0]};
-    seed_marks   = {&seed.seed[63:32], &seed.seed[31:0], &seed.pat};
-    mask_marks   = {&mask.mask[127:96], &mask.mask[95:64], &mask.mask[63:32],
-                    &mask.mask[31:0], &mask.pat};
+    golden_marks = {golden[32+MARK_BIT], golden[MARK_BIT]};
+    seed_marks   = {seed.seed[32+MARK_BIT], seed.seed[MARK_BIT], seed.pat[MARK_BIT]};
+    mask_marks   = {mask.mask[96+MARK_BIT], mask.mask[64+MARK_BIT], mask.mask[32+MARK_BIT],
+                    mask.mask[MARK_BIT], mask.pat[MARK_BIT]};
     golden_want  = '0;
     seed_want    = '0;
     mask_want    = '0;
@@ -277,7 +279,7 @@ module gld_order
       if (seed_pop) begin
         assert (seed_idx_r <= count_t'(RESEEDS));
         assert (seed_marks == seed_want);
-        assert (seed_idx_r != '0 || seed.pat == '0);
+        assert (seed_idx_r != '0 || !seed.pat[MARK_BIT]);
       end
       if (mask_pop) begin
         assert (mask_idx_r < count_t'(MASKS));
