@@ -9,7 +9,8 @@ module gld_order
     parameter int unsigned           PATTERNS = 4,
     parameter int unsigned           INTERVAL = 1,
     parameter int unsigned           RESEEDS = 2,
-    parameter int unsigned           MASKS = 3
+    parameter int unsigned           MASKS = 3,
+    parameter bit                    AT_PUSH = 1'b0
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -197,16 +198,44 @@ module gld_order
   logic [           2:0] seed_want;
   logic [           4:0] mask_want;
 
+  // Records are checked where they leave the streams, or with AT_PUSH where
+  // they enter the FIFOs, which keeps the FIFO entries out of the proof.
+  logic                  golden_take;
+  logic                  seed_take;
+  logic                  mask_take;
+  logic                  any_shown;
+  logic [    MISR_W-1:0] golden_rec;
+  seed_rec_t             seed_rec;
+  mask_rec_t             mask_rec;
+
+  if (AT_PUSH) begin : g_push
+    assign golden_take = u_gld.golden_push;
+    assign seed_take   = u_gld.seed_push;
+    assign mask_take   = u_gld.mask_push;
+    assign golden_rec  = u_gld.golden_push_data;
+    assign seed_rec    = u_gld.seed_push_data;
+    assign mask_rec    = u_gld.mask_push_data;
+    assign any_shown   = golden_take || seed_take || mask_take;
+  end else begin : g_pop
+    assign golden_take = golden_valid && golden_ready;
+    assign seed_take   = seed_valid && seed_ready;
+    assign mask_take   = mask_valid && mask_ready;
+    assign golden_rec  = golden;
+    assign seed_rec    = seed;
+    assign mask_rec    = mask;
+    assign any_shown   = golden_valid || seed_valid || mask_valid;
+  end
+
   assign kill       = !run_active || fetch_start;
-  assign golden_pop = rst_n && !kill && golden_valid && golden_ready;
-  assign seed_pop   = rst_n && !kill && seed_valid && seed_ready;
-  assign mask_pop   = rst_n && !kill && mask_valid && mask_ready;
+  assign golden_pop = rst_n && !kill && golden_take;
+  assign seed_pop   = rst_n && !kill && seed_take;
+  assign mask_pop   = rst_n && !kill && mask_take;
 
   always_comb begin
-    golden_marks = {golden[32+MARK_BIT], golden[MARK_BIT]};
-    seed_marks   = {seed.seed[32+MARK_BIT], seed.seed[MARK_BIT], seed.pat[MARK_BIT]};
-    mask_marks   = {mask.mask[96+MARK_BIT], mask.mask[64+MARK_BIT], mask.mask[32+MARK_BIT],
-                    mask.mask[MARK_BIT], mask.pat[MARK_BIT]};
+    golden_marks = {golden_rec[32+MARK_BIT], golden_rec[MARK_BIT]};
+    seed_marks   = {seed_rec.seed[32+MARK_BIT], seed_rec.seed[MARK_BIT], seed_rec.pat[MARK_BIT]};
+    mask_marks   = {mask_rec.mask[96+MARK_BIT], mask_rec.mask[64+MARK_BIT],
+                    mask_rec.mask[32+MARK_BIT], mask_rec.mask[MARK_BIT], mask_rec.pat[MARK_BIT]};
     golden_want  = '0;
     seed_want    = '0;
     mask_want    = '0;
@@ -267,7 +296,7 @@ module gld_order
     if (!init_r && rst_n) begin
       // nothing outside a run
       if (!run_r) begin
-        assert (!golden_valid && !seed_valid && !mask_valid);
+        assert (!any_shown);
       end
 
       // the tracked word only in its own lane of its own record, and no
@@ -279,7 +308,7 @@ module gld_order
       if (seed_pop) begin
         assert (seed_idx_r <= count_t'(RESEEDS));
         assert (seed_marks == seed_want);
-        assert (seed_idx_r != '0 || !seed.pat[MARK_BIT]);
+        assert (seed_idx_r != '0 || !seed_rec.pat[MARK_BIT]);
       end
       if (mask_pop) begin
         assert (mask_idx_r < count_t'(MASKS));
