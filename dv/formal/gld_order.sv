@@ -10,7 +10,8 @@ module gld_order
     parameter int unsigned           INTERVAL = 1,
     parameter int unsigned           RESEEDS = 2,
     parameter int unsigned           MASKS = 3,
-    parameter bit                    AT_PUSH = 1'b0
+    parameter bit                    AT_PUSH = 1'b0,
+    parameter bit                    ONE_RUN = 1'b0
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -273,9 +274,13 @@ module gld_order
   // of the image. Check bits are free with a zero syndrome, so correction
   // and the error log are left out.
   logic [OTP_ADDR_W-1:0] track_addr_q;
+  logic                  started_r = 1'b0;
 
   always @(posedge clk) begin
     track_addr_q <= track_addr;
+    if (fetch_start) begin
+      started_r <= 1'b1;
+    end
   end
 
   always_comb begin
@@ -287,6 +292,12 @@ module gld_order
     assume (!fetch_start || run_active);
     assume (u_gld.u_secded.syndrome == '0);
     assume (track_addr != BASE);
+
+    // with ONE_RUN, a single fetch and no flush or reset after it
+    if (ONE_RUN && !init_r) begin
+      assume (rst_n && run_active);
+      assume (!fetch_start || !started_r);
+    end
   end
 
   // ==========================================================================
