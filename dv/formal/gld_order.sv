@@ -11,7 +11,8 @@ module gld_order
     parameter int unsigned           RESEEDS = 2,
     parameter int unsigned           MASKS = 3,
     parameter bit                    AT_PUSH = 1'b0,
-    parameter bit                    ONE_RUN = 1'b0
+    parameter bit                    ONE_RUN = 1'b0,
+    parameter bit                    IN_ORDER = 1'b0
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -275,11 +276,42 @@ module gld_order
   // and the error log are left out.
   logic [OTP_ADDR_W-1:0] track_addr_q;
   logic                  started_r = 1'b0;
+  logic [OTP_ADDR_W-1:0] granted_r [2];
+  logic [           1:0] granted_count_r = '0;
 
   always @(posedge clk) begin
     track_addr_q <= track_addr;
     if (fetch_start) begin
       started_r <= 1'b1;
+    end
+  end
+
+  // With IN_ORDER the OTP answers only the oldest granted read, in a single
+  // run; stale responses are then left to gld_port.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      granted_count_r <= '0;
+    end else begin
+      unique case ({otp_req && otp_gnt, otp_rvalid})
+        2'b10: begin
+          granted_r[granted_count_r[0]] <= otp_addr;
+          granted_count_r <= granted_count_r + 1'b1;
+        end
+        2'b01: begin
+          granted_r[0]    <= granted_r[1];
+          granted_count_r <= granted_count_r - 1'b1;
+        end
+        2'b11: begin
+          if (granted_count_r == 2'd1) begin
+            granted_r[0] <= otp_addr;
+          end else begin
+            granted_r[0] <= granted_r[1];
+            granted_r[1] <= otp_addr;
+          end
+        end
+        default: begin
+        end
+      endcase
     end
   end
 
@@ -292,6 +324,10 @@ module gld_order
     assume (!fetch_start || run_active);
     assume (u_gld.u_secded.syndrome == '0);
     assume (track_addr != BASE);
+
+    if (IN_ORDER) begin
+      assume (!otp_rvalid || (granted_count_r != '0 && otp_raddr == granted_r[0]));
+    end
 
     // with ONE_RUN, a single fetch and no flush or reset after it
     if (ONE_RUN && !init_r) begin
