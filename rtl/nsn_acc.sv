@@ -181,6 +181,7 @@ module nsn_acc
   logic     tap_tlr;
   logic     tap_ack;
   logic     tap_clk_rst;
+  logic     tap_refuse;
   tap_rsp_t tap_rsp_held;
   logic     tap_rst;
   logic     op_vld;
@@ -203,6 +204,7 @@ module nsn_acc
       .o_tlr    (tap_tlr),
       .i_ack    (tap_ack),
       .i_clk_rst(tap_clk_rst),
+      .i_refuse (tap_refuse),
       .i_rsp    (tap_rsp_held)
   );
 
@@ -215,6 +217,7 @@ module nsn_acc
       .i_op     (tap_req_op),
       .o_ack    (tap_ack),
       .o_clk_rst(tap_clk_rst),
+      .o_refuse (tap_refuse),
       .o_rsp    (tap_rsp_held),
       .o_tap_rst(tap_rst),
       .o_op_vld (op_vld),

@@ -14,6 +14,7 @@ module nsn_acc_cdc
     input  tap_op_t  i_op,
     output logic     o_ack,
     output logic     o_clk_rst,
+    output logic     o_refuse,
     output tap_rsp_t o_rsp,
     // register bank side
     output logic     o_tap_rst,
@@ -80,17 +81,23 @@ module nsn_acc_cdc
   // ==========================================================================
   // Handshake
   // ==========================================================================
-  logic     armed_r;
-  logic     pend_r;
-  logic     ack_r;
-  logic     clk_rst_r;
-  logic     act;
-  tap_op_t  op_r;
-  tap_rsp_t rsp_r;
+  logic           armed_r;
+  logic           pend_r;
+  logic           ack_r;
+  logic           clk_rst_r;
+  logic           refuse_r;
+  logic           req_real;
+  logic     [1:0] settle_r;
+  logic           act;
+  tap_op_t        op_r;
+  tap_rsp_t       rsp_r;
 
   // Only a rising request is acted on, so one left high across a reset of
   // this side is never performed.
   assign act = armed_r && req_sync && !tap_rst;
+
+  // The request synchronizer holds real samples from the third edge on
+  assign req_real = settle_r[1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -98,7 +105,11 @@ module nsn_acc_cdc
       pend_r    <= 1'b0;
       ack_r     <= 1'b0;
       clk_rst_r <= 1'b1;
+      refuse_r  <= 1'b0;
+      settle_r  <= '0;
     end else begin
+      settle_r <= {settle_r[0], 1'b1};
+
       if (tap_rst) begin
         armed_r <= 1'b0;
       end else if (!req_sync) begin
@@ -125,6 +136,12 @@ module nsn_acc_cdc
       if (!req_sync) begin
         clk_rst_r <= 1'b0;
       end
+
+      // A request seen high since the reset is refused, and the refusal is
+      // held until the request is seen low. The reset level cannot serve,
+      // as it may fall before the TAP has sampled it and then reach the TAP
+      // after its next request has left.
+      refuse_r <= clk_rst_r && req_sync && req_real;
     end
   end
 
@@ -139,6 +156,7 @@ module nsn_acc_cdc
 
   assign o_ack     = ack_r;
   assign o_clk_rst = clk_rst_r;
+  assign o_refuse  = refuse_r;
   assign o_rsp     = rsp_r;
   assign o_tap_rst = tap_rst;
   assign o_op_vld  = pend_r && !tap_rst;
@@ -156,8 +174,11 @@ module nsn_acc_cdc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_r && req_sync |=> ack_r)
   else $error("nsn_acc_cdc: acknowledge dropped under the request");
 
+  // Reset values of the request synchronizer are not samples of the TAP
   a_req_data_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_sync && $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      req_real
+  ) && req_sync && $past(
       req_sync
   ) |-> $stable(
       i_op

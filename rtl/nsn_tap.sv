@@ -20,6 +20,7 @@ module nsn_tap
     output logic     o_tlr,
     input  logic     i_ack,
     input  logic     i_clk_rst,
+    input  logic     i_refuse,
     // Held stable by the i_clk side while its acknowledge is seen
     input  tap_rsp_t i_rsp
 );
@@ -109,6 +110,7 @@ module nsn_tap
   // ==========================================================================
   logic ack_sync;
   logic clk_rst_sync;
+  logic refuse_sync;
 
   nsn_sync #(
       .WIDTH    (1),
@@ -128,6 +130,16 @@ module nsn_tap
       .i_rst_n(tap_rst_n),
       .i_d    (i_clk_rst),
       .o_q    (clk_rst_sync)
+  );
+
+  nsn_sync #(
+      .WIDTH    (1),
+      .RESET_VAL(1'b1)
+  ) u_refuse_sync (
+      .i_clk  (i_tck),
+      .i_rst_n(tap_rst_n),
+      .i_d    (i_refuse),
+      .o_q    (refuse_sync)
   );
 
   // ==========================================================================
@@ -215,8 +227,9 @@ module nsn_tap
   assign issue_ir = (state_r == TAP_UPDATE_IR) && (ir_decode(ir_shift_r) == IR_MISR_READ);
   assign issue = issue_dr || issue_ir;
 
-  // A new access waits for the previous one to finish its four phases
-  assign channel_idle = !req_r && !ack_sync && !clk_rst_sync;
+  // A new access waits for the previous one to finish its four phases and
+  // for the i_clk side to have seen the request low since its reset
+  assign channel_idle = !req_r && !ack_sync && !clk_rst_sync && !refuse_sync;
   assign launch = issue && channel_idle;
 
   always_comb begin
@@ -233,12 +246,15 @@ module nsn_tap
     end
   end
 
-  // A request is given up when the i_clk side reports its reset
+  // The reset level of the i_clk side only holds back a launch. Once
+  // launched, a request is given up only on the refusal, because a short
+  // reset level can still be in its synchronizer while the i_clk side
+  // performs the access.
   always_comb begin
     req_nxt = req_r;
     if (tlr_r) begin
       req_nxt = 1'b0;
-    end else if (req_r && (ack_sync || clk_rst_sync)) begin
+    end else if (req_r && (ack_sync || refuse_sync)) begin
       req_nxt = 1'b0;
     end else if (launch) begin
       req_nxt = 1'b1;
@@ -344,7 +360,7 @@ module nsn_tap
 
   a_req_held :
   assert property (@(posedge i_tck) disable iff (tlr_r)
-    req_r && !ack_sync && !clk_rst_sync && !tlr_r |=> req_r)
+    req_r && !ack_sync && !refuse_sync && !tlr_r |=> req_r)
   else $error("nsn_tap: request dropped before its acknowledge");
 
   a_req_data_stable :

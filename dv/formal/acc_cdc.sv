@@ -60,6 +60,7 @@ module acc_cdc
   logic     tlr;
   logic     ack;
   logic     clk_rst;
+  logic     refuse;
   tap_rsp_t rsp_held;
   logic     tap_rst;
   logic     op_vld;
@@ -80,6 +81,7 @@ module acc_cdc
       .o_tlr    (tlr),
       .i_ack    (ack),
       .i_clk_rst(clk_rst),
+      .i_refuse (refuse),
       .i_rsp    (rsp_held)
   );
 
@@ -92,6 +94,7 @@ module acc_cdc
       .i_op     (req_op),
       .o_ack    (ack),
       .o_clk_rst(clk_rst),
+      .o_refuse (refuse),
       .o_rsp    (rsp_held),
       .o_tap_rst(tap_rst),
       .o_op_vld (op_vld),

@@ -31,6 +31,7 @@ module tb_acc_cdc_sva #(
   logic     tlr;
   logic     ack;
   logic     clk_rst;
+  logic     refuse;
   tap_rsp_t rsp_held;
   logic     tap_rst;
   logic     op_vld;
@@ -77,6 +78,7 @@ module tb_acc_cdc_sva #(
       .o_tlr    (tlr),
       .i_ack    (ack),
       .i_clk_rst(clk_rst),
+      .i_refuse (refuse),
       .i_rsp    (rsp_held)
   );
 
@@ -89,6 +91,7 @@ module tb_acc_cdc_sva #(
       .i_op     (req_op),
       .o_ack    (ack),
       .o_clk_rst(clk_rst),
+      .o_refuse (refuse),
       .o_rsp    (rsp_held),
       .o_tap_rst(tap_rst),
       .o_op_vld (op_vld),
@@ -250,9 +253,6 @@ module tb_acc_cdc_sva #(
     int unsigned     length;
     int unsigned     choice;
 
-    if (!CHECK_DONE) begin
-      $assertoff(0, u_cdc.a_req_data_stable);
-    end
     #1ps;
     trst_n = 1'b0;
     #40ns;
