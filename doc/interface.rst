@@ -1016,15 +1016,24 @@ is written with 1. IDCODE, BYPASS and MISR_READ keep working.
 The i_clk side acts only on a request that it has seen low since its own
 reset, so a request left high across a reset of i_clk is never performed.
 Each side receives the other side's reset as a synchronized level. The
-effect of each reset on a TAP access is listed below.
+i_clk reset level rises with the reset and falls once the i_clk side has
+seen the request low, and the TCK side launches no access while it is
+high. A request that the i_clk side finds high before it has seen it low
+is refused instead of performed. The refusal is held until the request is
+seen low, and the TCK side drops its request only on the acknowledge or
+the refusal. The reset level alone never drops a request, because a short
+level can still be in the TCK synchronizer after the i_clk side has
+accepted the request. Unless a reset cuts it after the launch, an access
+is therefore performed exactly when it reads DONE = 1. The effect of each
+reset on a TAP access is listed below.
 
 =============== ===============================================================
 Reset           Effect
 =============== ===============================================================
 i_rst_n         An access not yet performed is dropped and reads DONE = 0. The
-                TCK side sees the reset and drops its request, and the next
-                access is accepted once the i_clk side has seen the request
-                low.
+                i_clk side refuses the request left high, the TCK side drops
+                it, and the next access is accepted once the i_clk side has
+                seen the request low.
 TRST*           The controller and its request reset at once, also with
                 TCK stopped, and IDCODE is selected at the first TCK edge.
                 An access issued before TRST* may still be performed whole,
