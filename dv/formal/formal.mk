@@ -15,12 +15,13 @@ FORMAL_DIR        := $(ROOT)/dv/formal
 FORMAL_OUT        ?= $(ROOT)/build/formal
 FORMAL_PROOFS     ?= occ_pulses prpg_matrix misr_matrix fence kon_bound pwr_arb pwr_arb_edge \
                      gld_port fifo_order acc_cdc acc_cdc_done
-FORMAL_SVA_TBS    ?= occ_pulses prpg_matrix misr_matrix fence kon_bound pwr_arb gld_order acc_cdc
+FORMAL_SVA_TBS    ?= occ_pulses prpg_matrix misr_matrix fence kon_bound pwr_arb gld_order acc_cdc \
+                     acc_cdc_done
 FORMAL_SEEDS      ?= 1 2 3
 
 # Proofs that fail on the current RTL; they still run and must fail, and
 # each one is described in the known-issues table of the README.
-FORMAL_KNOWN_FAIL ?= acc_cdc_done
+FORMAL_KNOWN_FAIL ?=
 
 FORMAL_PROOF_RUNS := $(addprefix formal-proof-,$(FORMAL_PROOFS))
 FORMAL_SVA_RUNS   := $(foreach t,$(FORMAL_SVA_TBS),$(addprefix formal-sva-$(t)-,$(FORMAL_SEEDS)))
