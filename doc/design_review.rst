@@ -87,11 +87,12 @@ tests run by ``make tb-run TEST=<name>``, or proofs of ``make formal``.
        a TAP-owned session.
      - medium
      - Each side receives the other side's reset as a synchronized level.
-       The clk side acts only on a request edge it saw low first. TRST* and
+       The clk side acts only on a request edge it saw low first and
+       refuses a request it finds high before that (see C-3). TRST* and
        Test-Logic-Reset are synchronized into clk and abort TAP-owned
        sessions.
      - Top-level ``tap_rst_clk``, ``tap_rst_trst``, ``tap_rst_tlr``,
-       ``unit-tb_nsn_tap``.
+       ``unit-tb_nsn_tap``; proof ``acc_cdc``.
    * - DR-08
      - The same OTP image run from power-good and from the safety-manager
        start. The partition reset differed in test mode, so the signatures
@@ -275,3 +276,16 @@ specification, and each covering test fails on the design before the fix.
      - The index has the width of the ring, and elab fails on every
        design-check warning of either shipped build.
      - ``make elab``.
+   * - C-3
+     - An i_clk reset while the TAP is idle, then an access launched at
+       Update-DR on the first TCK edge after the synchronized reset level
+       falls. The late reset pulse made the TAP drop its request while the
+       re-armed i_clk side performed it, so the access was performed once
+       and read DONE = 0.
+     - medium
+     - The i_clk side refuses a request that it finds high before it has
+       seen it low since its reset, and holds the refusal until the request
+       is low. The TAP drops a request only on the acknowledge or the
+       refusal, and the reset level only holds back a launch.
+     - Proofs ``acc_cdc`` and ``acc_cdc_done`` with their assertion
+       testbenches, top-level ``tap_rst_clk``, ``unit-tb_nsn_tap``.
