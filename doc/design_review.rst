@@ -63,9 +63,9 @@ tests run by ``make tb-run TEST=<name>``, or proofs of ``make formal``.
      - Two watchdogs: start to grant, sized for five other runs, and grant
        to verdict, sized for one run. The 23 ms target is measured with an
        immediate grant.
-     - ``make six`` (six instances started together, one stuck),
-       top-level ``fence_token_never``, ``unit-tb_nsn_kon``, proof
-       ``kon_bound``.
+     - ``make six`` (six instances started together, one stuck, the start
+       limit at the old and new ratio), top-level ``fence_token_never``,
+       ``wdog_run``, ``unit-tb_nsn_kon``, proof ``kon_bound``.
    * - DR-05
      - Verdict rails at (0, 0) while pending, so one upset pass rail read
        (1, 0), a valid pass, before any run ended.
@@ -79,7 +79,7 @@ tests run by ``make tb-run TEST=<name>``, or proofs of ``make formal``.
      - medium
      - Responses echo the word address and must match the oldest read in
        flight; others are dropped.
-     - Top-level ``stale_otp``, ``unit-tb_nsn_gld``.
+     - Top-level ``stale_otp``, ``unit-tb_nsn_gld``, proof ``gld_port``.
    * - DR-07
      - A TAP write raises its request, then the clk domain alone is reset.
        The write was reported not done but performed after the reset, and
