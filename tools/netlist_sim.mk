@@ -29,11 +29,14 @@ $(NETSIM_OUT)/cells.f: $(ROOT)/tools/netlist_sim.mk
 
 # Top-level test against the reference model, with the netlist as the DUT.
 # The testbench's make file is read after this one, so its cases and the
-# scan fixture are built from the recipe.
+# scan fixture are built from the recipe. The cover checker reads nets
+# inside the RTL, which the flat netlist does not have, so it is left out.
+NETSIM_TB_SRCS   = $(filter-out %/tb_cover.sv,$(TB_SRCS))
+
 netlist-keyon: $(NETSIM_NETLIST) $(NETSIM_OUT)/cells.f
 	@$(MAKE) --no-print-directory $(FIXTURE_OUT)/cut_scan.v $(call tb_case_files,$(NETSIM_TEST))
 	@{ echo "+incdir+$(TB_DIR)"; echo $(NETSIM_NETLIST); cat $(NETSIM_OUT)/cells.f; \
-	  for f in $(TB_CUT_SRCS) $(TB_SRCS); do echo $$f; done; } > $(NETSIM_OUT)/keyon_files.f
+	  for f in $(TB_CUT_SRCS) $(NETSIM_TB_SRCS); do echo $$f; done; } > $(NETSIM_OUT)/keyon_files.f
 	@start=$$(date +%s); \
 	$(TB_DIR)/run_test.sh $(NETSIM_TEST) $(NETSIM_OUT)/$(NETSIM_TEST)/sim.log -- \
 	  $(NETSIM_RUN) --top tb_top --cache $(NETSIM_OUT)/cache_tb -f $(NETSIM_OUT)/keyon_files.f \
