@@ -12,15 +12,17 @@ module gld_order
     parameter int unsigned           MASKS = 3,
     parameter bit                    AT_PUSH = 1'b0,
     parameter bit                    ONE_RUN = 1'b0,
-    parameter bit                    IN_ORDER = 1'b0
+    parameter bit                    IN_ORDER = 1'b0,
+    parameter bit                    START_NOW = 1'b0,
+    parameter int unsigned           GNT_WAIT = 0,
+    parameter int unsigned           RSP_WAIT = 0,
+    parameter bit                    FIXED_WAIT = 1'b0
 ) (
     input logic                  clk,
     input logic                  rst_n,
-    input logic [OTP_ADDR_W-1:0] track_addr,
     input logic                  otp_gnt,
     input logic                  otp_rvalid,
     input logic [OTP_ADDR_W-1:0] otp_raddr,
-    input logic [ OTP_ECC_W-1:0] otp_check,
     input logic                  fetch_start,
     input logic                  run_active,
     input logic                  seed_ready,
@@ -42,17 +44,49 @@ module gld_order
   localparam int unsigned MARK_BIT = PAT_W - 1;
   localparam logic [OTP_DATA_W-1:0] MARK = OTP_DATA_W'(1) << MARK_BIT;
 
-  function automatic logic [OTP_DATA_W-1:0] image(input logic [OTP_ADDR_W-1:0] base,
-                                                  input logic [OTP_ADDR_W-1:0] track,
-                                                  input logic [OTP_ADDR_W-1:0] addr);
+  // The tracked address is a register with a free initial value rather than
+  // an input held by an assumption, so that an unrolled run shares one copy
+  // of the logic that places it.
+  logic [OTP_ADDR_W-1:0] track_addr;
+
+  always @(posedge clk) begin
+    track_addr <= track_addr;
+  end
+
+  // Hsiao (39, 32): data bit i has the i-th seven-bit value of weight three
+  function automatic logic [OTP_CW_W-1:0] encode(input logic [OTP_DATA_W-1:0] data);
+    logic [OTP_ECC_W-1:0] check;
+    int unsigned          column;
+    check  = '0;
+    column = 0;
+    for (int unsigned value = 0; value < 128; value++) begin
+      if ($countones(value) == 3 && column < OTP_DATA_W) begin
+        if (data[column]) begin
+          check ^= OTP_ECC_W'(value);
+        end
+        column++;
+      end
+    end
+    encode = {check, data};
+  endfunction
+
+  // The image holds four distinct words, so the codewords are constants
+  localparam logic [OTP_CW_W-1:0] CODE_MARK = encode(MARK);
+  localparam logic [OTP_CW_W-1:0] CODE_DESC = encode(DESC_MARKER);
+  localparam logic [OTP_CW_W-1:0] CODE_ONE = encode(OTP_DATA_W'(1));
+  localparam logic [OTP_CW_W-1:0] CODE_ZERO = encode('0);
+
+  function automatic logic [OTP_CW_W-1:0] image(input logic [OTP_ADDR_W-1:0] base,
+                                                input logic [OTP_ADDR_W-1:0] track,
+                                                input logic [OTP_ADDR_W-1:0] addr);
     if (addr == track) begin
-      image = MARK;
+      image = CODE_MARK;
     end else if (addr == base) begin
-      image = DESC_MARKER;
+      image = CODE_DESC;
     end else if (addr == base + 1'b1 || addr == base + 2'd2) begin
-      image = OTP_DATA_W'(1);
+      image = CODE_ONE;
     end else begin
-      image = '0;
+      image = CODE_ZERO;
     end
   endfunction
 
@@ -62,7 +96,7 @@ module gld_order
   cfg_t                  cfg;
   logic                  otp_req;
   logic [OTP_ADDR_W-1:0] otp_addr;
-  logic [OTP_DATA_W-1:0] word;
+  logic [OTP_ADDR_W-1:0] rsp_addr;
   logic [  OTP_CW_W-1:0] otp_rdata;
   logic                  seed_valid;
   seed_rec_t             seed;
@@ -80,8 +114,7 @@ module gld_order
     cfg.mask_count    = CNT16_W'(MASKS);
   end
 
-  assign word      = image(BASE, track_addr, otp_raddr);
-  assign otp_rdata = {otp_check, word};
+  assign otp_rdata = image(BASE, track_addr, rsp_addr);
 
   nsn_gld u_gld (
       .i_clk          (clk),
@@ -91,7 +124,7 @@ module gld_order
       .o_otp_addr     (otp_addr),
       .i_otp_gnt      (otp_gnt),
       .i_otp_rvalid   (otp_rvalid),
-      .i_otp_raddr    (otp_raddr),
+      .i_otp_raddr    (rsp_addr),
       .i_otp_rdata    (otp_rdata),
       .i_fetch_start  (fetch_start),
       .i_reg_run      (1'b0),
@@ -252,6 +285,11 @@ module gld_order
     end
   end
 
+  logic fetch_whole;
+
+  assign fetch_whole = run_r && golden_idx_r == ckpt_total + 1'b1
+                    && seed_idx_r == count_t'(RESEEDS + 1) && mask_idx_r == count_t'(MASKS);
+
   // A run starts at a fetch start and ends at any flush or reset
   always @(posedge clk) begin
     init_r <= 1'b0;
@@ -272,15 +310,13 @@ module gld_order
   // ==========================================================================
   // The OTP answers with the word of whatever address it echoes, so a late
   // response, a duplicate or one left from before a reset is still a word
-  // of the image. Check bits are free with a zero syndrome, so correction
-  // and the error log are left out.
-  logic [OTP_ADDR_W-1:0] track_addr_q;
+  // of the image. The check bits are those of the word, so correction and
+  // the error log are left out.
   logic                  started_r = 1'b0;
   logic [OTP_ADDR_W-1:0] granted_r [2];
   logic [           1:0] granted_count_r = '0;
 
   always @(posedge clk) begin
-    track_addr_q <= track_addr;
     if (fetch_start) begin
       started_r <= 1'b1;
     end
@@ -315,24 +351,67 @@ module gld_order
     end
   end
 
+  // With IN_ORDER the echoed address is taken from the oldest granted read
+  // rather than constrained, which keeps a free address out of every step.
+  assign rsp_addr = IN_ORDER ? granted_r[0] : otp_raddr;
+
+  // OTP wait bounds for the bounded runs. With GNT_WAIT a request is granted
+  // within its first GNT_WAIT cycles, and with RSP_WAIT the oldest granted
+  // read is answered within RSP_WAIT cycles after its grant or after the
+  // previous response. Zero leaves the OTP free. With FIXED_WAIT both waits
+  // are chosen once per run within these bounds and then kept, because a
+  // wait free in every cycle left the bounded run far short of one fetch.
+  logic [3:0] gnt_wait_r;
+  logic [3:0] rsp_wait_r;
+  logic [3:0] gnt_delay;
+  logic [3:0] rsp_delay;
+
+  always @(posedge clk) begin
+    gnt_delay <= gnt_delay;
+    rsp_delay <= rsp_delay;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gnt_wait_r <= '0;
+      rsp_wait_r <= '0;
+    end else begin
+      gnt_wait_r <= (otp_req && !otp_gnt) ? gnt_wait_r + 1'b1 : '0;
+      rsp_wait_r <= (granted_count_r != '0 && !otp_rvalid) ? rsp_wait_r + 1'b1 : '0;
+    end
+  end
+
   always_comb begin
     if (init_r) begin
       assume (!rst_n);
-    end else begin
-      assume (track_addr == track_addr_q);
+    end
+    if (GNT_WAIT != 0) begin
+      assume (!otp_req || otp_gnt || gnt_wait_r < 4'(GNT_WAIT - 1));
+    end
+    if (RSP_WAIT != 0) begin
+      assume (granted_count_r == '0 || otp_rvalid || rsp_wait_r < 4'(RSP_WAIT - 1));
+    end
+    if (FIXED_WAIT) begin
+      assume (gnt_delay < 4'(GNT_WAIT) && rsp_delay < 4'(RSP_WAIT));
+      assume (!otp_req || otp_gnt == (gnt_wait_r == gnt_delay));
+      assume (granted_count_r == '0 || otp_rvalid == (rsp_wait_r == rsp_delay));
     end
     assume (!fetch_start || run_active);
-    assume (u_gld.u_secded.syndrome == '0);
     assume (track_addr != BASE);
 
     if (IN_ORDER) begin
-      assume (!otp_rvalid || (granted_count_r != '0 && otp_raddr == granted_r[0]));
+      assume (!otp_rvalid || granted_count_r != '0);
     end
 
     // with ONE_RUN, a single fetch and no flush or reset after it
     if (ONE_RUN && !init_r) begin
       assume (rst_n && run_active);
       assume (!fetch_start || !started_r);
+    end
+
+    // with START_NOW the fetch starts in the cycle after the reset
+    if (START_NOW && !init_r) begin
+      assume (fetch_start == !started_r);
     end
   end
 
@@ -361,6 +440,9 @@ module gld_order
         assert (mask_idx_r < count_t'(MASKS));
         assert (mask_marks == mask_want);
       end
+
+      // a whole fetch, every record of every stream taken
+      cover (fetch_whole);
     end
   end
 
