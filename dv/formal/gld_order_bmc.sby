@@ -2,7 +2,7 @@
 # gld_order_bmc.sby : bounded OTP stream order, one whole fetch
 # ============================================================================
 #
-# Bounded to 100 cycles from reset. One fetch starts in the cycle after the
+# Bounded to 106 cycles from reset. One fetch starts in the cycle after the
 # reset and runs without a flush or reset. The image holds one checkpoint
 # golden, two reseed records and one mask record (PATTERNS 1, INTERVAL 1), so
 # the seed FIFO runs full and its credit holds the fetch back. The OTP answers
@@ -11,11 +11,11 @@
 # previous response with two reads open; both waits are chosen once per run.
 # The consumers take records at any time, and records are checked at the
 # stream outputs. With the shortest waits the whole fetch ends at cycle 85
-# (gld_order_reach); with longer waits only the first 100 cycles are covered.
+# (gld_order_reach); with longer waits only the first 106 cycles are covered.
 
 [options]
 mode bmc
-depth 100
+depth 106
 timeout 3600
 
 [engines]

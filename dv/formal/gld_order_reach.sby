@@ -9,7 +9,7 @@
 
 [options]
 mode cover
-depth 100
+depth 106
 timeout 3600
 
 [engines]
