@@ -166,8 +166,11 @@ blocks may shift at once.
 
 The proofs are listed in ``dv/formal/README.rst`` with their engines and
 depths: exact capture pulses of the clock controller, the PRPG and MISR
-against their matrix models at 16 bits, the fence properties and the
-key-on verdict bound.
+against their matrix models at 16 bits, the fence properties, the key-on
+verdict bound from any reachable state, exclusive ownership and the grant
+bound of the token arbiter, response matching of the OTP port, the order
+of the stream FIFOs, the end-to-end stream order of the golden unit
+(bounded), and the TAP access crossing across resets of either side.
 
 5 Measurements
 ==============
