@@ -24,6 +24,8 @@ all: lint test elab
 # Lint: every shipped build in Verilator and slang
 # ============================================================================
 SHIPPED_BUILDS := nsn_top:rtl/nsn.f nsn_pwr_arb:rtl/nsn_pwr_arb.f
+LINT_VL        := verilator --lint-only -Wall rtl/lint.vlt
+LINT_SLANG     := slang --quiet -Werror
 
 lint: lint-verilator lint-slang lint-params
 
@@ -31,14 +33,14 @@ lint-verilator:
 	@set -e; for b in $(SHIPPED_BUILDS); do \
 	  top=$${b%%:*}; list=$${b#*:}; \
 	  echo "verilator lint $$top"; \
-	  verilator --lint-only -Wall rtl/lint.vlt -f $$list --top-module $$top; \
+	  $(LINT_VL) -f $$list --top-module $$top; \
 	done
 
 lint-slang:
 	@set -e; for b in $(SHIPPED_BUILDS); do \
 	  top=$${b%%:*}; list=$${b#*:}; \
 	  echo "slang $$top"; \
-	  slang --quiet -Werror -f $$list --top $$top; \
+	  $(LINT_SLANG) -f $$list --top $$top; \
 	done
 
 # Parameter rules checked at elaboration. Each case is TOP:LIST:EXPECT:OVERRIDES
@@ -64,9 +66,9 @@ lint-params:
 	  log=$(BUILD)/lint/params.log; \
 	  for fe in verilator slang; do \
 	    if [ $$fe = verilator ]; then \
-	      verilator --lint-only -Wall rtl/lint.vlt -f $$list --top-module $$top $$vl > $$log 2>&1 && rc=0 || rc=$$?; \
+	      $(LINT_VL) -f $$list --top-module $$top $$vl > $$log 2>&1 && rc=0 || rc=$$?; \
 	    else \
-	      slang --quiet -Werror -f $$list --top $$top $$sl > $$log 2>&1 && rc=0 || rc=$$?; \
+	      $(LINT_SLANG) -f $$list --top $$top $$sl > $$log 2>&1 && rc=0 || rc=$$?; \
 	    fi; \
 	    if [ $$expect = pass ] && [ $$rc -eq 0 ]; then \
 	      echo "PASS $$fe $$top $$overrides: elaborates"; \
