@@ -42,6 +42,8 @@ MAX_OUTSTAND   16             outstanding bursts per direction at the fence
 START_WDOG_RST 32'd50_000_000 start watchdog reset value, cycles
 RUN_WDOG_RST   32'd9_500_000  run watchdog reset value, cycles
 RELEASE_CYC    32'd100_000    token release time allowed after a run, cycles
+SAVE_DEPTH     1024           save buffer words, at least the largest L used
+                              in-field
 ============== ============== ================================================
 
 The watchdog parameters must meet the rules of section 8.5, which nsn_top
@@ -1047,3 +1049,256 @@ TLR             As TRST*, once Test-Logic-Reset is reached. The state is
 
 Either TAP reset also ends a session of the TAP, once no run is in progress
 or starting.
+
+14 In-Field Test
+================
+
+14.1 Sessions and slices
+------------------------
+
+After key-on the safety CPU can enable periodic in-field testing. The
+partition then keeps running, and at every IF_PERIOD the block takes it off
+line for one slice of the key-on test. The partition's scan state is saved
+into the save buffer (nsn_sav), the slice's patterns run, the saved state
+is shifted back and the partition resumes as after a clock stall, without
+a reset.
+
+A session is the key-on run of the same OTP image cut into slices. A slice
+holds ``slice_len`` checkpoint intervals (IF_CTRL.SLICE_LEN, 0 taken as 1),
+so ``slice_len`` x C patterns, and it ends on a checkpoint, or on the final
+signature when fewer patterns remain. With ckpt_interval 0 the whole run is
+one slice. Between slices the run is suspended, not ended. The ring, shadow
+seed, channel register, secondary LFSR, masks, MISR, counters and stream
+FIFOs hold, and nsn_gld stops fetching when its FIFOs are full. Every
+checkpoint and the final signature of a session therefore equal those of
+the key-on run of the same image, and the same goldens serve both. After
+the final signature the next session starts from the descriptor (MISR
+cleared, descriptor, initial seed and static mask fetched again). In-field
+testing is LBIST only.
+
+In-field testing is enabled by writing IF_CTRL.ENABLE with 1. The write is
+accepted only when no key-on run is in progress and the last key-on run
+has passed (STATUS.DONE and STATUS.PASS), otherwise it completes with
+PSLVERR and changes nothing. The first session starts at once. Its
+descriptor must be valid, have comp_mode clear and a shift length of at
+most SAVE_DEPTH, otherwise the session ends with an in-field fail
+(DESC_DED, or DESC_INVALID for the other cases) before any slice touches
+the partition. The first slice starts when the descriptor is loaded.
+
+A period timer counts IF_PERIOD i_clk cycles from one slice start (the
+token request) to the next. A slice starts when the timer has expired and
+the previous slice has ended, so a slice that ends late delays the next one
+and never overlaps it. The session start run-clears the result registers
+(MISR, FIRST_FAIL, CKPT_COUNT, PAT_DONE) as a key-on start does. The
+key-on verdict (o_done, the key-on rails, STATUS.REASON) is not changed by
+in-field testing.
+
+14.2 Slice sequence
+-------------------
+
+Each slice passes the steps below.
+
+==== ================================================================
+Step Action
+==== ================================================================
+1    o_pwr_req rises (only with i_pwr_gnt low) while the partition keeps
+     running. A grant later than IF_TOKEN_LIMIT cycles after the request
+     skips the slice.
+2    The fence closes. A drain that has not acknowledged IF_DRAIN_LIMIT
+     cycles after the close request reopens the fence, releases the
+     token and skips the slice.
+3    Once the fence has acknowledged, the functional clocks of all four
+     domains stop at the same i_clk edge. Test mode rises in a later
+     cycle, and scan enable rises after a settle-only window (section
+     5.2).
+4    Save shift: L shift edges at the save divide S (IF_CTRL.SAVE_DIV).
+     The scan-out samples are written to nsn_sav, one 128-bit word per
+     edge, and fold into the write CRC. They never reach the MISR. The
+     chain inputs take the slice's first pattern from the phase shifter,
+     so this shift is that pattern's load.
+5    The slice's patterns, with the key-on capture timing and the soft
+     start of section 14.4, each within the key-on pattern period. The
+     last capture window of the slice also does the boundary work of the
+     next pattern (reseed, load advance, mask swap and test-point phase
+     change), as a continuous run does.
+6    Restore shift: L shift edges at the save divide. The chain inputs
+     take the saved words in the order they were written, and the read
+     words fold into the read CRC. The chain outputs are the last
+     pattern's unload, compacted into the MISR with that pattern's mask.
+     The channel register keeps its value.
+7    Scan enable falls. After post_settle cycles (0 taken as 1) test mode
+     falls with the clocks still stopped. The checkpoint (or final)
+     compare of the slice and the CRC compare are decided.
+8    A passing slice (every compare of the slice equal, CRCs equal, no
+     double-bit error): the functional clocks resume at one i_clk edge,
+     the fence opens at or after that edge and the token is released.
+     Any other outcome asserts the partition reset before the clocks
+     resume, holds it for part_rst_cycles (0 taken as 1), then opens the
+     fence and releases the token.
+==== ================================================================
+
+The first save edge is the point of no return. Before it the slice can
+still be skipped with the partition undisturbed, because it has seen only
+a clock stall. From it on the save always completes all L edges and the
+restore always runs.
+
+The partition reset stays high through a slice from the token request to
+the fence opening, overriding the rule of section 4, unless step 8 asserts
+it. The in-field flag that holds it off is cleared by i_rst_n, so a reset
+of the block still resets the partition as section 4 states.
+
+14.3 Rules for the partition
+----------------------------
+
+A partition that uses in-field testing must meet the rules below, because
+the restore only works when the L-th bit shifted in reaches every chain's
+first cell.
+
+* Every chain, observation chains included, holds exactly L scan cells.
+  Shorter chains are padded with pad cells at their scan-in end when the
+  chains are stitched. Overshift padding is not enough.
+* Non-scan flops hold while o_test_mode is high (their clock enable is low).
+* SRAMs and other storage macros are neither read nor written while
+  o_test_mode is high (chip enable low), so their outputs hold.
+* Only the AXI4 port is fenced. The SoC ignores the partition's other
+  outputs while o_test_mode is high.
+
+14.4 Timing
+-----------
+
+The save and restore shifts run at the save divide S. The patterns of a
+slice run with a soft start that begins at its middle step: soft_shifts
+shift edges at 4 (8 when N = 8), then at the programmed divide N. The
+hold time of a passing slice, from the fence close request to the fence
+opening, is at most
+
+``H = D + 2 x L x S + P x T + E + 300`` cycles,
+
+where D is the drain time (fence close request to acknowledge), P the
+patterns of the slice, T the key-on pattern period ((L + 8) x N with
+the default capture timing of section 5.2), and E = 2 x min(soft_shifts,
+P x L) at N = 2 and 0 at N = 4 and 8. The bound assumes that the OTP
+answers every read within 16 cycles.
+
+At L = 512, N = 2, S = 8 and one interval of 64 patterns this gives about
+75,200 cycles (196 us) plus the drain. The instances of a chip share the
+token, so the sum of the hold times of all instances with in-field testing
+enabled, each with its drain limit and 16 cycles of token handover, must
+fit within IF_PERIOD. A latent fault is then found within one session,
+that is within ``ceil(P_total / (slice_len x C)) x IF_PERIOD`` cycles plus
+one hold time. When the sum exceeds IF_PERIOD, slices queue for the token,
+and the latency grows to the number of slices times that sum.
+
+14.5 Outcomes
+-------------
+
+In-field results reach the safety manager on their own dual-rail pair,
+o_if_pass_rail and o_if_fail_rail, and o_if_toggle. The rails rest at fail
+(pass low, fail high). They show pass only while in-field testing is
+enabled and the last completed slice passed, so they rise with the first
+passing slice and fall back to rest when a slice fails, when the session
+ends for any other reason than a session wrap, and at reset. o_if_toggle
+changes at the end of every completed slice, passing or not, so a stopped
+monitor is seen. A skipped slice is not completed.
+
+A slice fail, a missed session (IF_MISS_LIMIT consecutive skips), a
+watchdog, an abort and a double-bit descriptor error clear IF_CTRL.ENABLE,
+and no further slice starts until software enables in-field testing again.
+A disable written by software takes effect at the next slice boundary,
+never within a slice. The cases are listed below.
+
+================================== ==========================================
+Case                               Behaviour
+================================== ==========================================
+Token limit or drain limit reached slice skipped before any clock stops,
+                                   partition undisturbed, IF_STATUS.MISSES
+                                   incremented
+IF_MISS_LIMIT consecutive skips    session ends, in-field fail MISSED. A
+                                   completed slice clears the count.
+Abort or slice watchdog before the slice skipped as above, the session ends
+first save edge                    (ABORT) or fails (SLICE_WDOG)
+Abort from the first save edge on  takes effect at the slice's checkpoint:
+                                   the slice completes and is decided, then
+                                   the session ends (ABORT)
+Slice watchdog from the first save patterns stop at the end of the current
+edge on                            capture, the save completes if still
+                                   running, the restore runs, partition
+                                   reset, in-field fail SLICE_WDOG
+Checkpoint or final mismatch       restore runs, partition reset, in-field
+                                   fail CKPT_FAIL or FINAL_FAIL
+Double-bit error in a seed, golden restore runs, partition reset, in-field
+or mask record of the slice        fail STREAM_DED
+Double-bit error in the descriptor session ends with in-field fail DESC_DED
+                                   before any slice
+CRC mismatch on restore            partition reset, in-field fail CRC
+i_rst_n during a slice             saved state lost; the partition is held
+                                   in reset and released as section 4 states
+i_rst_n between slices             session ends, partition undisturbed
+i_axi_rst_n before the drain       slice skipped; as outside a run, the
+acknowledge                        partition is reset and the fence reopened
+i_axi_rst_n after the acknowledge  slice continues, partition resumes
+                                   without a reset
+Start request (i_sm_start, APB,    refused and IF_STATUS.START_REFUSED set;
+TAP) while enabled                 APB CTRL.START answers PSLVERR
+APB configuration write while      refused with PSLVERR. Only an IF_CTRL
+enabled                            write with ENABLE 0, IF_CLEAR, IRQ
+                                   registers and reads are accepted.
+TAP access while enabled           refused with LOCKOUT, as for a key-on run
+================================== ==========================================
+
+The abort is i_sm_abort or CTRL.ABORT. The slice watchdog counts
+IF_SLICE_LIMIT cycles from the grant to the fence opening.
+
+14.6 Registers
+--------------
+
+The in-field registers are listed below. While in-field testing is enabled
+every other configuration register (CFG, SEED, GOLDEN, WDOG and the
+in-field limits) refuses writes with PSLVERR, as during a key-on run.
+
+====== =============== ====== ===============================================
+Offset Name            Access Fields
+====== =============== ====== ===============================================
+0x0C0  IF_CTRL         RW     0 ENABLE, 7:4 SLICE_LEN (0 taken as 1),
+                              9:8 SAVE_DIV (0: 2, 1: 4, 2: 8, 3: 2);
+                              reset 32'h0000_0210
+0x0C4  IF_PERIOD       RW     period, cycles, reset 32'd384_000
+0x0C8  IF_TOKEN_LIMIT  RW     token wait limit, cycles, reset START_WDOG_RST
+0x0CC  IF_DRAIN_LIMIT  RW     drain limit, cycles, reset 32'd4_096
+0x0D0  IF_MISS_LIMIT   RW     7:0 consecutive skips, 0 taken as 1, reset 4
+0x0D4  IF_SLICE_LIMIT  RW     slice watchdog, cycles, reset 32'd1_000_000
+0x0D8  IF_STATUS       RO     0 ACTIVE, 1 IN_SLICE, 2 RESULT_VALID,
+                              3 LAST_PASS, 7:4 LAST_REASON, 15:8 MISSES,
+                              16 FAIL, 17 START_REFUSED
+0x0DC  IF_SLICES       RO     completed slices
+0x0E0  IF_SESSIONS     RO     completed sessions
+0x0E4  IF_FIRST_FAIL   RO     15:0 first failing checkpoint interval of the
+                              failing slice, 31 VALID
+0x0E8  IF_CLEAR        WO     0 CLEAR; reads 0
+====== =============== ====== ===============================================
+
+ACTIVE is set from the accepted enable to the end of in-field testing.
+IN_SLICE is set from the token request to the fence opening. RESULT_VALID
+and LAST_PASS describe the last completed slice, and LAST_REASON its reason
+code (section 8.3, with 11 CRC, 12 MISSED and 13 SLICE_WDOG added), or the
+reason that ended in-field testing. FAIL is the latched in-field fail.
+IF_CLEAR.CLEAR zeroes RESULT_VALID, LAST_PASS, LAST_REASON, FAIL,
+START_REFUSED, IF_SLICES, IF_SESSIONS and IF_FIRST_FAIL. It does not change
+the rails or the consecutive-skip count. A write of IF_CTRL with ENABLE 0
+while enabled clears ENABLE only, and the other fields keep their values.
+
+14.7 Save buffer
+----------------
+
+nsn_sav holds SAVE_DEPTH (parameter, default 1,024) words of 128 bits on one
+port behind the RAM wrapper, which maps it to four 256 x 128 macros. Its
+address counter and both CRCs clear at every slice start. The save writes
+word k at address k. The restore reads the words in the same order, each
+one shift period ahead of its shift edge into a restore register, which
+drives the chain inputs through a 2:1 multiplexer after the channel
+register.
+
+Both CRCs are CRC-32 with the polynomial 0x04C1_1DB7, start value
+0xFFFF_FFFF, no reflection and no final inversion. Each 128-bit word is
+fed bit 127 first. The write CRC covers the words written, the read CRC
+the words loaded into the restore register.

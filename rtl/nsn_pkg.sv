@@ -33,6 +33,10 @@ package nsn_pkg;
   localparam int unsigned APB_DATA_W = 32;
   localparam int unsigned REASON_W = 4;
   localparam int unsigned WDOG_W = 32;
+  localparam int unsigned CRC_W = 32;
+  localparam int unsigned SLICE_W = 4;  // checkpoint intervals per slice
+  localparam int unsigned MISS_W = 8;
+  localparam int unsigned IF_COUNT_W = 32;
 
   // ==========================================================================
   // OTP image
@@ -85,7 +89,10 @@ package nsn_pkg;
     RSN_RUN_WDOG     = 4'd7,
     RSN_NO_GOLDEN    = 4'd8,
     RSN_DESC_INVALID = 4'd9,
-    RSN_RESET        = 4'd10
+    RSN_RESET        = 4'd10,
+    RSN_CRC          = 4'd11,
+    RSN_MISSED       = 4'd12,
+    RSN_SLICE_WDOG   = 4'd13
   } reason_e;
 
   // Run start source
@@ -134,6 +141,37 @@ package nsn_pkg;
     // word 15
     logic [TP_PHASES-1:0][TP_GROUPS-1:0] tp_groups;
   } cfg_t;
+
+  // ==========================================================================
+  // In-field test
+  // ==========================================================================
+  // Register fields of IF_CTRL to IF_SLICE_LIMIT
+  typedef struct packed {
+    logic               enable;
+    logic [SLICE_W-1:0] slice_len;
+    div_e               save_div;
+    logic [ WDOG_W-1:0] period;
+    logic [ WDOG_W-1:0] token_limit;
+    logic [ WDOG_W-1:0] drain_limit;
+    logic [ MISS_W-1:0] miss_limit;
+    logic [ WDOG_W-1:0] slice_limit;
+  } if_cfg_t;
+
+  // Status of IF_STATUS to IF_FIRST_FAIL
+  typedef struct packed {
+    logic                  active;
+    logic                  in_slice;
+    logic                  result_valid;
+    logic                  last_pass;
+    reason_e               last_reason;
+    logic [    MISS_W-1:0] misses;
+    logic                  fail;
+    logic                  start_refused;
+    logic [IF_COUNT_W-1:0] slices;
+    logic [IF_COUNT_W-1:0] sessions;
+    logic                  first_fail_vld;
+    logic [   CNT16_W-1:0] first_fail_idx;
+  } if_status_t;
 
   // ==========================================================================
   // Streams
