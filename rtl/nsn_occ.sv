@@ -20,6 +20,9 @@ module nsn_occ
     // Reads 0 when left open, so a controller without an abort source keeps
     // the full schedule
     input  logic i_abort,  // pulses not yet begun in this window are skipped
+    input  logic i_stop,          // functional clock stopped outside the run
+    input  logic i_se_hold,       // compression hold, scan enable forced low
+    input  logic i_se_off,        // scan enable low, no rise while high
     output logic o_cap_done,      // scan enable rises two edges later
     output logic o_scan_en,
     output logic o_cut_clk
@@ -164,8 +167,9 @@ module nsn_occ
       end
     end
 
-    // Functional clock outside the run, otherwise only requested pulses
-    enable_nxt = !i_run | i_shift_en | capture_nxt;
+    // Functional clock outside the run unless stopped, otherwise only
+    // requested pulses
+    enable_nxt = i_run ? (i_shift_en | capture_nxt) : !i_stop;
   end
 
   always_ff @(posedge i_clk) begin
@@ -201,8 +205,10 @@ module nsn_occ
   );
 
   assign o_cap_done = cap_done_r;
-  // Gated with test mode so that scan enable falls with it at the end of a run
-  assign o_scan_en  = scan_en_r && i_run;
+  // Gated with test mode so that scan enable falls with it at the end of a
+  // run. The compression hold and the slice-end off keep it low without
+  // touching the window state.
+  assign o_scan_en  = scan_en_r && i_run && !i_se_hold && !i_se_off;
 
   // ==========================================================================
   // Assertions
@@ -319,9 +325,25 @@ module nsn_occ
   a_done_lead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rise_now && run_q2_r |-> done_q2_r);
 
-  // Functional clock outside the run
+  // Functional clock outside the run, none while stopped
   a_idle_clock :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_run |=> enable_r && !scan_en_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_run && !i_stop |=> enable_r && !scan_en_r);
+
+  a_stop_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_run && i_stop |=> !enable_r && !scan_en_r);
+
+  // In the run a pulse is a requested shift pulse or a programmed capture
+  // pulse of the window
+  a_run_pulses :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_run && run_q_r && enable_r && !shift_en_q_r |-> !scan_en_r && (pulses_r < expected));
+
+  // Scan enable at the port
+  a_scan_gate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_scan_en |-> scan_en_r && i_run && !i_se_hold && !i_se_off);
 
   // Requests only in their phase
   a_start_idle :

@@ -1,5 +1,5 @@
 # ============================================================================
-# occ_pulses.sby : capture pulse schedule of the clock controller
+# occ_pulses.sby : pulse schedule and clock stop of the clock controller
 # ============================================================================
 
 [options]

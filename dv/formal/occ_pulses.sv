@@ -1,5 +1,5 @@
 // ============================================================================
-// occ_pulses.sv : proof harness for the capture pulse schedule
+// occ_pulses.sv : proof harness for the pulse schedule and clock stop
 // ============================================================================
 
 module occ_pulses
@@ -11,7 +11,10 @@ module occ_pulses
     input logic run,
     input logic shift_en,
     input logic cap_start,
-    input logic cap_pulse
+    input logic cap_pulse,
+    input logic stop,
+    input logic se_hold,
+    input logic se_off
 );
 
   localparam int unsigned POS_W = 6;
@@ -27,6 +30,7 @@ module occ_pulses
   logic [NUM_DOMAINS-1:0] gate_en;
   logic [NUM_DOMAINS-1:0] unit_active;
   logic [NUM_DOMAINS-1:0] unit_pulse_window;
+  logic [NUM_DOMAINS-1:0] unit_scan_en;
   logic [            7:0] unit_count        [NUM_DOMAINS];
 
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_dom
@@ -41,6 +45,9 @@ module occ_pulses
         .i_cap_start(cap_start),
         .i_cap_pulse(cap_pulse),
         .i_abort    (1'b0),
+        .i_stop     (stop),
+        .i_se_hold  (se_hold),
+        .i_se_off   (se_off),
         .o_cap_done (cap_done[d]),
         .o_scan_en  (scan_en[d]),
         .o_cut_clk  (cut_clk[d])
@@ -49,6 +56,7 @@ module occ_pulses
     assign gate_en[d]           = u_occ.enable_r;
     assign unit_active[d]       = u_occ.active_r;
     assign unit_pulse_window[d] = u_occ.pulse_win_r;
+    assign unit_scan_en[d]      = u_occ.scan_en_r;
     assign unit_count[d]        = u_occ.count_r;
   end
 
@@ -59,6 +67,7 @@ module occ_pulses
   logic rst_n_q;
   logic run_q;
   logic shift_q;
+  logic stop_q;
   cfg_t cfg_q;
 
   always @(posedge clk) begin
@@ -66,6 +75,7 @@ module occ_pulses
     rst_n_q <= rst_n;
     run_q   <= rst_n && run;
     shift_q <= rst_n && run && shift_en;
+    stop_q  <= stop;
     cfg_q   <= cfg;
   end
 
@@ -163,7 +173,7 @@ module occ_pulses
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       in_slot[d]     = window_r && pulse_window_r && (pos_r >= slot_first[d])
                        && (pos_r < slot_first[d] + pulses[d]);
-      gate_expect[d] = !rst_n_q || !run_q || shift_q || in_slot[d];
+      gate_expect[d] = !rst_n_q || (run_q ? (shift_q || in_slot[d]) : !stop_q);
       if (!pulse_window_r || pos_r <= slot_first[d]) begin
         count_expect[d] = '0;
       end else if (pos_r - slot_first[d] < pulses[d]) begin
@@ -221,9 +231,20 @@ module occ_pulses
         assert (gate_en[d] == gate_expect[d]);
       end
 
-      // scan enable low for exactly the window length
+      // scan enable low for exactly the window length, and while held or off
       for (int d = 0; d < NUM_DOMAINS; d++) begin
-        assert (scan_en[d] == (scan_expect_r && run));
+        assert (scan_en[d] == (scan_expect_r && run && !se_hold && !se_off));
+      end
+
+      // every domain stops and resumes at the same edge
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        assert (!(rst_n_q && !run_q) || (gate_en[d] == !stop_q));
+        assert (!(rst_n_q && !run_q) || (gate_en[d] == gate_en[0]));
+      end
+
+      // while stopped only requested shift and programmed capture pulses
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        assert (!(rst_n_q && stop_q && gate_en[d]) || (run_q && (shift_q || in_slot[d])));
       end
 
       // done two edges ahead of the rise
@@ -234,10 +255,12 @@ module occ_pulses
       // Helper lemmas for the induction, tying the unit's window counter
       // to the model so that no unreachable counter value survives.
       assert (!window_r || pos_r < total);
+      assert (!(window_r && scan_expect_r));
       for (int d = 0; d < NUM_DOMAINS; d++) begin
         assert (!window_r || count_r[d] == count_expect[d]);
         assert (unit_active[d] == window_r);
         assert (!window_r || unit_pulse_window[d] == pulse_window_r);
+        assert (unit_scan_en[d] == scan_expect_r);
         assert (unit_count[d] == (window_r ? 8'(pos_r) + 8'd1 : 8'd0));
       end
     end

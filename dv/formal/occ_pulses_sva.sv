@@ -1,5 +1,5 @@
 // ============================================================================
-// occ_pulses_sva.sv : capture pulse properties as concurrent assertions
+// occ_pulses_sva.sv : pulse and stop properties as concurrent assertions
 // ============================================================================
 
 module occ_pulses_sva
@@ -14,6 +14,9 @@ module occ_pulses_sva
     input logic i_shift_en,
     input logic i_cap_start,
     input logic i_cap_pulse,
+    input logic i_stop,
+    input logic i_se_hold,
+    input logic i_se_off,
     input logic o_cap_done,
     input logic o_scan_en,
     input logic enable_r
@@ -30,6 +33,7 @@ module occ_pulses_sva
   logic rst_n_q;
   logic run_q;
   logic shift_q;
+  logic stop_q;
   cfg_t cfg_q;
 
   always_ff @(posedge i_clk) begin
@@ -39,6 +43,7 @@ module occ_pulses_sva
     rst_n_q <= i_rst_n;
     run_q   <= i_rst_n && i_run;
     shift_q <= i_rst_n && i_run && i_shift_en;
+    stop_q  <= i_stop;
     cfg_q   <= i_cfg;
   end
 
@@ -100,7 +105,7 @@ module occ_pulses_sva
   assign total = pulse_window_r ? total_pulse : total_settle;
   assign in_slot     = window_r && pulse_window_r && (pos_r >= slot_first)
                        && (pos_r < slot_first + pulses);
-  assign gate_expect = !rst_n_q || !run_q || shift_q || in_slot;
+  assign gate_expect = !rst_n_q || (run_q ? (shift_q || in_slot) : !stop_q);
   assign settle_now = window_r && ((pos_r < pre_cycles) || (pos_r >= total - post_cycles));
 
   always_ff @(posedge i_clk) begin
@@ -165,7 +170,13 @@ module occ_pulses_sva
   assert property (armed_r |-> enable_r == gate_expect);
 
   a_scan_window :
-  assert property (armed_r |-> o_scan_en == (scan_expect_r && i_run));
+  assert property (armed_r |-> o_scan_en == (scan_expect_r && i_run && !i_se_hold && !i_se_off));
+
+  a_stop_edge :
+  assert property (armed_r && rst_n_q && !run_q |-> enable_r == !stop_q);
+
+  a_stop_quiet :
+  assert property (armed_r && rst_n_q && stop_q && enable_r |-> run_q && (shift_q || in_slot));
 
   a_done_lead :
   assert property (armed_r |-> o_cap_done == (window_r && (pos_r == total - 2'd2)));
@@ -182,6 +193,9 @@ bind nsn_occ occ_pulses_sva #(
     .i_shift_en (i_shift_en),
     .i_cap_start(i_cap_start),
     .i_cap_pulse(i_cap_pulse),
+    .i_stop     (i_stop),
+    .i_se_hold  (i_se_hold),
+    .i_se_off   (i_se_off),
     .o_cap_done (o_cap_done),
     .o_scan_en  (o_scan_en),
     .enable_r   (enable_r)

@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_occ_pulses_sva.sv : random windows for the capture pulse assertions
+// tb_occ_pulses_sva.sv : random windows and stops for the pulse assertions
 // ============================================================================
 
 module tb_occ_pulses_sva;
@@ -9,6 +9,8 @@ module tb_occ_pulses_sva;
   localparam int unsigned MAX_CYCLES = 400_000;
   localparam int unsigned MIN_WINDOWS = 1_000;
   localparam int unsigned MIN_PULSES = 1_000;
+  localparam int unsigned MIN_STOPS = 100;
+  localparam int unsigned MIN_HELD = 200;
 
   logic                   clk = 1'b0;
   logic                   rst_n;
@@ -17,6 +19,9 @@ module tb_occ_pulses_sva;
   logic                   shift_en;
   logic                   cap_start;
   logic                   cap_pulse;
+  logic                   stop;
+  logic                   se_hold;
+  logic                   se_off;
   logic [NUM_DOMAINS-1:0] cap_done;
   logic [NUM_DOMAINS-1:0] scan_en;
   logic [NUM_DOMAINS-1:0] cut_clk;
@@ -38,10 +43,30 @@ module tb_occ_pulses_sva;
         .i_cap_start(cap_start),
         .i_cap_pulse(cap_pulse),
         .i_abort    (1'b0),
+        .i_stop     (stop),
+        .i_se_hold  (se_hold),
+        .i_se_off   (se_off),
         .o_cap_done (cap_done[d]),
         .o_scan_en  (scan_en[d]),
         .o_cut_clk  (cut_clk[d])
     );
+  end
+
+  // ==========================================================================
+  // Stop and resume across the domains
+  // ==========================================================================
+  logic rst_n_q = 1'b0;
+  logic run_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    rst_n_q <= rst_n;
+    run_q   <= rst_n && run;
+  end
+
+  for (genvar d = 1; d < NUM_DOMAINS; d++) begin : g_edge
+    a_same_edge :
+    assert property (@(posedge clk) rst_n_q && !run_q
+                     |-> g_dom[d].u_occ.enable_r == g_dom[0].u_occ.enable_r);
   end
 
   // ==========================================================================
@@ -50,13 +75,28 @@ module tb_occ_pulses_sva;
   int unsigned cycles = 0;
   int unsigned windows = 0;
   int unsigned pulses = 0;
+  int unsigned stops = 0;
+  int unsigned resumes = 0;
+  int unsigned held = 0;
   logic        scan_q;
+  logic        stop_q;
 
   always_ff @(posedge clk) begin
     cycles <= cycles + 1;
-    scan_q <= scan_en[0];
-    if (run && scan_en[0] && !scan_q) begin
+    scan_q <= g_dom[0].u_occ.scan_en_r;
+    stop_q <= stop;
+    if (run && g_dom[0].u_occ.scan_en_r && !scan_q) begin
       windows <= windows + 1;
+    end
+    if (rst_n && !run && stop && !stop_q) begin
+      stops <= stops + 1;
+    end
+    if (rst_n && !run && !stop && stop_q) begin
+      resumes <= resumes + 1;
+    end
+    // scan enable of the window up but kept low at the port
+    if (run && g_dom[0].u_occ.scan_en_r && (se_hold || se_off)) begin
+      held <= held + 1;
     end
     if (cycles >= MAX_CYCLES) begin
       $error("FAIL: cycle watchdog at %0d cycles", cycles);
@@ -102,25 +142,50 @@ module tb_occ_pulses_sva;
     end
   endtask
 
-  // Waits for scan enable to rise, or gives up when the window is cut
+  // Waits for scan enable to rise. A held window is released zero to four
+  // cycles after the done, so the hold ends before or after the rise.
   task automatic wait_window();
     int unsigned guard;
     guard = 0;
-    while (!scan_en[0] && guard < 64) begin
+    while (!cap_done[0] && guard < 64) begin
       step(1);
       guard++;
     end
-    if (!scan_en[0]) begin
+    if (se_hold) begin
+      step($urandom_range(0, 4));
+      se_hold = 1'b0;
+    end
+    if (se_off) begin
+      step($urandom_range(2, 4));
+    end
+    while (!scan_en[0] && !se_off && guard < 64) begin
+      step(1);
+      guard++;
+    end
+    if (!scan_en[0] && !se_off) begin
       $error("FAIL: scan enable did not rise after a window");
     end
   endtask
 
-  task automatic window(input logic pulse);
+  task automatic window(input logic pulse, input logic hold);
     cap_start = 1'b1;
     cap_pulse = pulse;
+    se_hold   = hold;
     step(1);
     cap_start = 1'b0;
     cap_pulse = 1'b0;
+  endtask
+
+  // Functional clock stopped and resumed while no run is on
+  task automatic idle_stops();
+    int unsigned count;
+    count = $urandom_range(0, 4);
+    for (int k = 0; k < count; k++) begin
+      stop = 1'b1;
+      step($urandom_range(1, 4));
+      stop = 1'b0;
+      step($urandom_range(1, 3));
+    end
   endtask
 
   task automatic shifts(input int unsigned edges, input int unsigned period);
@@ -134,12 +199,18 @@ module tb_occ_pulses_sva;
 
   initial begin
     int unsigned period;
+    logic        slice;
+    logic        compress;
+    logic        cut;
 
     rst_n     = 1'b0;
     run       = 1'b0;
     shift_en  = 1'b0;
     cap_start = 1'b0;
     cap_pulse = 1'b0;
+    stop      = 1'b0;
+    se_hold   = 1'b0;
+    se_off    = 1'b0;
     new_record();
     step(3);
     rst_n = 1'b1;
@@ -147,32 +218,68 @@ module tb_occ_pulses_sva;
 
     for (int r = 0; r < RUNS; r++) begin
       new_record();
+      idle_stops();
       step($urandom_range(1, 3));
+
+      // A slice stops the functional clocks before test mode rises and
+      // keeps them stopped until after it falls.
+      slice    = 1'($urandom_range(0, 1));
+      compress = !slice && ($urandom_range(0, 2) == 0);
+      cut      = 1'b0;
+      if (slice) begin
+        stop = 1'b1;
+        step($urandom_range(1, 3));
+      end
       run = 1'b1;
       step($urandom_range(0, 2));
 
       // settle-only window raises scan enable
-      window(1'b0);
+      window(1'b0, 1'b0);
       wait_window();
 
       for (int w = 0; w < 40; w++) begin
         period = 2 << $urandom_range(0, 2);
         shifts($urandom_range(0, 4), period);
         step($urandom_range(0, 2));
-        window($urandom_range(0, 4) != 0);
+        window($urandom_range(0, 4) != 0, compress && ($urandom_range(0, 1) == 0));
 
         // a run cut inside the window
         if ($urandom_range(0, 39) == 0) begin
           step($urandom_range(0, 8));
-          run = 1'b0;
-          step(1);
+          cut = 1'b1;
+          break;
+        end
+
+        // the slice ends, in some runs before scan enable has risen
+        if (slice && ($urandom_range(0, 19) == 0)) begin
+          if ($urandom_range(0, 1) == 0) begin
+            step($urandom_range(0, 4));
+            se_off = 1'b1;
+          end
+          wait_window();
+          if (!se_off && ($urandom_range(0, 1) == 0)) begin
+            shifts($urandom_range(1, 4), period);
+          end
+          se_off = 1'b1;
+          step($urandom_range(1, 4));
           break;
         end
         wait_window();
       end
 
-      run = 1'b0;
+      if (slice && !cut) begin
+        se_off = 1'b1;
+        step($urandom_range(1, 3));
+      end
+      run     = 1'b0;
+      se_hold = 1'b0;
       step(1);
+      if (slice) begin
+        step($urandom_range(0, 3));
+        stop = 1'b0;
+        step($urandom_range(0, 2));
+        se_off = 1'b0;
+      end
 
       // a block reset between runs
       if ($urandom_range(0, 9) == 0) begin
@@ -184,8 +291,10 @@ module tb_occ_pulses_sva;
     end
 
     step(4);
-    $display("windows %0d, capture pulses %0d, cycles %0d", windows, pulses, cycles);
-    if (windows < MIN_WINDOWS || pulses < MIN_PULSES) begin
+    $display("windows %0d, capture pulses %0d, stops %0d, resumes %0d, held cycles %0d, cycles %0d",
+             windows, pulses, stops, resumes, held, cycles);
+    if (windows < MIN_WINDOWS || pulses < MIN_PULSES || stops < MIN_STOPS || resumes < MIN_STOPS
+        || held < MIN_HELD) begin
       $error("FAIL: too little activity");
     end else begin
       $display("PASS");
