@@ -14,9 +14,10 @@ UNIT_SIM      ?= poppy sim --timescale 1ns/1ps
 
 # Design check of one build (--top and its file list are added): latches,
 # loops, undriven and multiply driven nets refused, the clock-gate wrapper
-# the only black box
+# and the save buffer macro the only black boxes
 ELAB_CHECK    ?= gatesyn lint --rules chip --no-latches \
                  --blackbox nsn_clkgate --ours $(ROOT)/syn/nsn_icg_ports.v \
+                 --ours $(ROOT)/syn/nsn_macro_ports.v \
                  --empty-blackboxes
 
 # Every warning of the design check fails elab. The checker only warns on a
