@@ -15,6 +15,7 @@ module nsn_cmp
     input  logic                       i_sample_valid,  // compact this sample
     input  logic                       i_sample_ckpt,   // last sample before checkpoint
     input  logic                       i_sample_final,  // last sample of the run
+    input  logic                       i_sample_save,   // with i_sample: to the save buffer only
     input  logic                       i_mask_swap,     // unload boundary: next mask becomes active
     // masks
     input  logic      [NUM_CHAINS-1:0] i_static_mask,
@@ -32,7 +33,10 @@ module nsn_cmp
     output logic                       o_beat_valid,
     output beat_t                      o_beat,
     // tester compactor
-    output logic      [  TESTER_W-1:0] o_tester_so
+    output logic      [  TESTER_W-1:0] o_tester_so,
+    // save buffer
+    output logic                       o_save_we,
+    output logic      [NUM_CHAINS-1:0] o_save_word
 );
 
   // i_sample to o_beat_valid and to the o_tester_so update, in cycles
@@ -207,11 +211,21 @@ module nsn_cmp
   // The mask is applied as the sample is taken, so a swap never reaches a
   // sample already in the pipeline. A sample in the swap cycle is the last
   // one of the previous unload and sees the mask before the swap.
+  //
+  // A save sample takes the scan-out word unmasked into the same register
+  // and goes to the save buffer only. It starts no beat and no tester
+  // update, so the compactors see nothing of it.
   logic                  sample_load_r;
   logic                  sample_valid_r;
   logic                  sample_ckpt_r;
   logic                  sample_final_r;
+  logic                  save_we_r;
+  logic                  sample_unload;
+  logic [NUM_CHAINS-1:0] sample_mask;
   logic [NUM_CHAINS-1:0] sample_r;
+
+  assign sample_unload = i_sample && !i_sample_save;
+  assign sample_mask   = i_sample_save ? '0 : mask_in_force;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -219,19 +233,24 @@ module nsn_cmp
       sample_valid_r <= 1'b0;
       sample_ckpt_r  <= 1'b0;
       sample_final_r <= 1'b0;
+      save_we_r      <= 1'b0;
     end else begin
-      sample_load_r  <= i_sample;
-      sample_valid_r <= i_sample && i_sample_valid;
-      sample_ckpt_r  <= i_sample && i_sample_valid && i_sample_ckpt;
-      sample_final_r <= i_sample && i_sample_valid && i_sample_final;
+      sample_load_r  <= sample_unload;
+      sample_valid_r <= sample_unload && i_sample_valid;
+      sample_ckpt_r  <= sample_unload && i_sample_valid && i_sample_ckpt;
+      sample_final_r <= sample_unload && i_sample_valid && i_sample_final;
+      save_we_r      <= i_sample && i_sample_save;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_sample) begin
-      sample_r <= i_chain_so & ~mask_in_force;
+      sample_r <= i_chain_so & ~sample_mask;
     end
   end
+
+  assign o_save_we   = save_we_r;
+  assign o_save_word = sample_r;
 
   // ==========================================================================
   // Stage 2: space and tester compactors
@@ -321,6 +340,18 @@ module nsn_cmp
   end
 
   // sample strobes
+  a_save_not_compacted :
+  assert property (i_sample && i_sample_save |-> !i_sample_valid);
+
+  a_save_word_known :
+  assert property (o_save_we |-> !$isunknown(o_save_word));
+
+  a_save_no_beat :
+  assert property (o_save_we |=> !o_beat_valid);
+
+  a_save_tester_hold :
+  assert property (o_save_we |=> $stable(o_tester_so));
+
   a_flags_on_sample :
   assert property ((i_sample_ckpt || i_sample_final) |-> sample_taken);
 

@@ -12,6 +12,8 @@ module nsn_psh
     input  logic                     i_adv,      // load channel register, gate steps
     input  logic                     i_reseed,   // channel reg, sec LFSR, rotation to fixed values
     input  budget_e                  i_budget,   // already forced to 50 % in compression
+    input  logic                     i_restore_sel,   // registered, chain inputs from the restore word
+    input  logic    [NUM_CHAINS-1:0] i_restore_word,  // registered in the save buffer
     output logic    [NUM_CHAINS-1:0] o_chain_si
 );
 
@@ -124,7 +126,8 @@ module nsn_psh
     end
   end
 
-  assign o_chain_si = chan_r;
+  // Restore words join after the channel register, which keeps its value
+  assign o_chain_si = i_restore_sel ? i_restore_word : chan_r;
 
   // ==========================================================================
   // Assertions

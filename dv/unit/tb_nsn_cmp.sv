@@ -43,6 +43,7 @@ module tb_nsn_cmp;
   logic                     sample_valid;
   logic                     sample_ckpt;
   logic                     sample_final;
+  logic                     sample_save;
   logic                     mask_swap;
   chains_t                  static_mask;
   logic                     mask_valid;
@@ -57,6 +58,8 @@ module tb_nsn_cmp;
   logic                     beat_valid;
   beat_t                    beat;
   logic      [TESTER_W-1:0] tester_so;
+  logic                     save_we;
+  chains_t                  save_word;
 
   nsn_cmp u_dut (
       .i_clk         (clk),
@@ -67,6 +70,7 @@ module tb_nsn_cmp;
       .i_sample_valid(sample_valid),
       .i_sample_ckpt (sample_ckpt),
       .i_sample_final(sample_final),
+      .i_sample_save (sample_save),
       .i_mask_swap   (mask_swap),
       .i_static_mask (static_mask),
       .i_mask_valid  (mask_valid),
@@ -80,7 +84,9 @@ module tb_nsn_cmp;
       .i_mask_code_hi(mask_code_hi),
       .o_beat_valid  (beat_valid),
       .o_beat        (beat),
-      .o_tester_so   (tester_so)
+      .o_tester_so   (tester_so),
+      .o_save_we     (save_we),
+      .o_save_word   (save_word)
   );
 
   // ==========================================================================
@@ -159,9 +165,17 @@ module tb_nsn_cmp;
     logic [TESTER_W-1:0] tester;
   } expect_t;
 
-  int        errors;
-  int        beats_seen;
-  int        x_samples;
+  typedef struct {
+    int      due;
+    chains_t word;
+  } save_expect_t;
+
+  int           errors;
+  int           beats_seen;
+  int           x_samples;
+  int           saves_seen;
+  save_expect_t save_q        [$];
+  logic [TESTER_W-1:0] tester_last;  // tester output of the last unload sample
   expect_t   exp_q         [$];
   mask_rec_t mask_q        [$];
   int        delay_q       [$];  // cycles each record waits at the head
@@ -222,6 +236,17 @@ module tb_nsn_cmp;
       end else begin
         check(beat_valid === 1'b0, "beat without a sample");
       end
+
+      // Save words leave one cycle after their sample, unmasked
+      if (save_q.size() > 0 && save_q[0].due == cycle) begin
+        save_expect_t w;
+        w = save_q.pop_front();
+        saves_seen++;
+        check(save_we === 1'b1, "no save write after a save sample");
+        check(save_word === w.word, $sformatf("save word %h, model %h", save_word, w.word));
+      end else begin
+        check(save_we === 1'b0, "save write without a save sample");
+      end
     end
   end
 
@@ -255,6 +280,7 @@ module tb_nsn_cmp;
   endfunction
 
   task automatic quiet_inputs();
+    sample_save  = 1'b0;
     sample_ckpt  = 1'b0;
     sample_final = 1'b0;
     mask_code_lo = 1'b0;
@@ -377,7 +403,41 @@ module tb_nsn_cmp;
     e.final_beat = valid && fin;
     e.data       = space_model(masked);
     e.tester     = tester_model(masked);
+    tester_last  = e.tester;
     exp_q.push_back(e);
+  endtask
+
+  // One save sample: the whole word goes to the save buffer, and neither
+  // the beat nor the tester output may move. A saved partition holds no X.
+  task automatic do_save_sample();
+    chains_t      so;
+    expect_t      e;
+    save_expect_t w;
+    so = random_chains();
+    quiet_inputs();
+    if (code_lo_next || code_hi_next) begin
+      tester_si    = code_byte_next;
+      mask_code_lo = code_lo_next;
+      mask_code_hi = code_hi_next;
+    end
+    code_lo_next = 1'b0;
+    code_hi_next = 1'b0;
+    chain_so     = so;
+    sample       = 1'b1;
+    sample_valid = 1'b0;
+    sample_save  = 1'b1;
+    mask_swap    = 1'b0;
+
+    e.due        = cycle + LATENCY;
+    e.valid      = 1'b0;
+    e.ckpt       = 1'b0;
+    e.final_beat = 1'b0;
+    e.data       = '0;
+    e.tester     = tester_last;
+    exp_q.push_back(e);
+    w.due  = cycle + 1;
+    w.word = so;
+    save_q.push_back(w);
   endtask
 
   // ==========================================================================
@@ -395,7 +455,7 @@ module tb_nsn_cmp;
   // falls in each step, as with consecutive unloads, and up to two lie beyond
   // the run. With codes set, each unload gets a mask code of a random kind.
   task automatic run_case(string name, int p, int l, int n, int c, int rec_pct, int max_step,
-                          int late_pct, bit codes);
+                          int late_pct, bit codes, bit save);
     int          unload    [$];
     int          rec_total;
     int          next_rec;
@@ -460,10 +520,14 @@ module tb_nsn_cmp;
       end
     end
 
-    // first shift phase, not compacted
+    // first shift phase, not compacted, or the save shift
     for (int k = 0; k < l; k++) begin
       code_on_sample(codes, k, l, code_of[0]);
-      do_sample(1'b0, 1'b0, 1'b0, static_mask, 1'b1);
+      if (save) begin
+        do_save_sample();
+      end else begin
+        do_sample(1'b0, 1'b0, 1'b0, static_mask, 1'b1);
+      end
       @(negedge clk);
       repeat (n - 1) idle_cycle();
     end
@@ -532,6 +596,7 @@ module tb_nsn_cmp;
     @(negedge clk);
     repeat (LATENCY + 2) idle_cycle();
     check(exp_q.size() == 0, $sformatf("%s: %0d samples not seen", name, exp_q.size()));
+    check(save_q.size() == 0, $sformatf("%s: %0d save words not seen", name, save_q.size()));
     $display("tb_nsn_cmp: %s done, P = %0d, L = %0d, N = %0d, %0d records", name, p, l, n,
              rec_total);
   endtask
@@ -558,6 +623,8 @@ module tb_nsn_cmp;
 
     errors      = 0;
     beats_seen  = 0;
+    saves_seen  = 0;
+    tester_last = '0;
     x_samples   = 0;
     swap_before = 0;
     swap_at     = 0;
@@ -585,20 +652,23 @@ module tb_nsn_cmp;
       end
     end
 
-    //       name            P   L  N  C  rec% step late% codes
-    run_case("dense masks", 6, 5, 2, 2, 100, 1, 0, 1'b0);
-    run_case("sparse masks", 8, 4, 2, 3, 30, 1, 0, 1'b0);
-    run_case("no records", 4, 3, 4, 0, 0, 1, 0, 1'b0);
-    run_case("divide 8", 5, 6, 8, 1, 60, 1, 0, 1'b0);
-    run_case("one sample", 10, 1, 2, 4, 50, 1, 0, 1'b0);
-    run_case("late records", 10, 3, 2, 2, 80, 1, 70, 1'b0);
-    run_case("skipped unloads", 10, 2, 2, 3, 90, 3, 40, 1'b0);
-    run_case("mask codes", 12, 3, 2, 0, 0, 1, 0, 1'b1);
-    run_case("codes and records", 10, 4, 4, 2, 70, 2, 40, 1'b1);
+    //       name               P   L  N  C  rec% step late% codes save
+    run_case("dense masks", 6, 5, 2, 2, 100, 1, 0, 1'b0, 1'b0);
+    run_case("sparse masks", 8, 4, 2, 3, 30, 1, 0, 1'b0, 1'b0);
+    run_case("no records", 4, 3, 4, 0, 0, 1, 0, 1'b0, 1'b0);
+    run_case("divide 8", 5, 6, 8, 1, 60, 1, 0, 1'b0, 1'b0);
+    run_case("one sample", 10, 1, 2, 4, 50, 1, 0, 1'b0, 1'b0);
+    run_case("late records", 10, 3, 2, 2, 80, 1, 70, 1'b0, 1'b0);
+    run_case("skipped unloads", 10, 2, 2, 3, 90, 3, 40, 1'b0, 1'b0);
+    run_case("mask codes", 12, 3, 2, 0, 0, 1, 0, 1'b1, 1'b0);
+    run_case("codes and records", 10, 4, 4, 2, 70, 2, 40, 1'b1, 1'b0);
+    run_case("save shift", 6, 5, 2, 2, 100, 1, 0, 1'b0, 1'b1);
+    run_case("save, divide 8", 5, 6, 8, 1, 60, 1, 30, 1'b0, 1'b1);
+    run_case("save, one sample", 8, 1, 2, 4, 50, 1, 0, 1'b0, 1'b1);
     for (int r = 0; r < 12; r++) begin
       run_case($sformatf("random %0d", r), $urandom_range(12, 1), $urandom_range(8, 1),
                2 << $urandom_range(2, 0), $urandom_range(4, 0), $urandom_range(100, 0),
-               $urandom_range(3, 1), $urandom_range(100, 0), 1'($urandom));
+               $urandom_range(3, 1), $urandom_range(100, 0), 1'($urandom), 1'($urandom));
     end
 
     check(swap_before > 0, "no record held across a swap before its pattern");
@@ -609,11 +679,13 @@ module tb_nsn_cmp;
       check(code_kinds[k] > 0, $sformatf("no mask code of kind %0d", k));
     end
     check(beats_seen > 0, "no beat checked");
+    check(saves_seen > 0, "no save word checked");
     check(x_samples > 0, "no sample carried X");
     if (errors != 0) begin
       $fatal(1, "FAIL tb_nsn_cmp: %0d errors", errors);
     end
-    $display("tb_nsn_cmp: %0d beats checked, %0d samples with X", beats_seen, x_samples);
+    $display("tb_nsn_cmp: %0d beats and %0d save words checked, %0d samples with X", beats_seen,
+             saves_seen, x_samples);
     $display("tb_nsn_cmp: records held before %0d, applied at %0d and after %0d, %0d waits",
              swap_before, swap_at, swap_after, swap_waits);
     $display("tb_nsn_cmp: mask codes none %0d, one %0d, all but one %0d, all %0d", code_kinds[0],

@@ -13,6 +13,7 @@ module tb_nsn_psh;
   localparam real RING_BOUND = 2.0;  // points, target
   localparam logic [63:0] PRNG_SEED = 64'h9E37_79B9_7F4A_7C15;
   localparam logic [63:0] RING_START = 64'h0123_4567_89AB_CDEF;
+  localparam logic [63:0] RESTORE_SEED = 64'hD1B5_4A32_D192_ED03;
 
   logic                     clk;
   logic                     rst_n;
@@ -20,6 +21,8 @@ module tb_nsn_psh;
   logic                     adv;
   logic                     reseed;
   budget_e                  budget;
+  logic                     restore_sel;
+  logic    [NUM_CHAINS-1:0] restore_word;
   logic    [NUM_CHAINS-1:0] chain_si;
 
   nsn_psh u_dut (
@@ -28,8 +31,10 @@ module tb_nsn_psh;
       .i_ring    (ring),
       .i_adv     (adv),
       .i_reseed  (reseed),
-      .i_budget  (budget),
-      .o_chain_si(chain_si)
+      .i_budget      (budget),
+      .i_restore_sel (restore_sel),
+      .i_restore_word(restore_word),
+      .o_chain_si    (chain_si)
   );
 
   // ==========================================================================
@@ -63,6 +68,21 @@ module tb_nsn_psh;
 
   function automatic bit chance(int unsigned num, int unsigned den);
     return (next_random() % 64'(den)) < 64'(num);
+  endfunction
+
+  // Restore stimulus on a generator of its own, so the gate stimulus is
+  // the same with and without it
+  logic [63:0] restore_prng;
+
+  function automatic logic [63:0] next_restore_random();
+    restore_prng = restore_prng ^ (restore_prng << 13);
+    restore_prng = restore_prng ^ (restore_prng >> 7);
+    restore_prng = restore_prng ^ (restore_prng << 17);
+    return restore_prng;
+  endfunction
+
+  function automatic logic [NUM_CHAINS-1:0] restore_random_word();
+    return {next_restore_random(), next_restore_random()};
   endfunction
 
   // ==========================================================================
@@ -170,14 +190,22 @@ module tb_nsn_psh;
   // ==========================================================================
   int unsigned errors;
   int unsigned checks;
+  int unsigned restore_checks;
 
+  // The restore word replaces the channel register at the output only
   task automatic compare(string where);
+    logic [NUM_CHAINS-1:0] expected;
+
+    expected = restore_sel ? restore_word : ref_ch;
     checks++;
-    if (chain_si !== ref_ch) begin
+    if (restore_sel) begin
+      restore_checks++;
+    end
+    if (chain_si !== expected) begin
       errors++;
       $error(
-          "tb_nsn_psh: %s cycle %0d adv %b reseed %b rst %b budget %0d: chain_si %h, expected %h",
-          where, cycles, adv, reseed, rst_n, budget, chain_si, ref_ch);
+          "tb_nsn_psh: %s cycle %0d adv %b reseed %b rst %b budget %0d sel %b: chain_si %h, expected %h",
+          where, cycles, adv, reseed, rst_n, budget, restore_sel, chain_si, expected);
       if (errors > 10) begin
         $fatal(1, "tb_nsn_psh: too many mismatches");
       end
@@ -249,9 +277,11 @@ module tb_nsn_psh;
     real         rate_ring  [3];
     real         target     [3];
 
-    prng     = PRNG_SEED;
-    errors   = 0;
-    checks   = 0;
+    prng           = PRNG_SEED;
+    restore_prng   = RESTORE_SEED;
+    errors         = 0;
+    checks         = 0;
+    restore_checks = 0;
     cap_hits = '{default: 0};
     target   = '{50.0, 25.0, 12.5};
     ref_clear();
@@ -262,6 +292,8 @@ module tb_nsn_psh;
     reseed = 1'b0;
     budget = BUDGET_50;
     bsel   = 0;
+    restore_sel  = 1'b0;
+    restore_word = '0;
     repeat (3) drive('0, 1'b0, 1'b0, 0, "reset");
     @(negedge clk);
     rst_n = 1'b1;
@@ -274,6 +306,10 @@ module tb_nsn_psh;
       do_adv    = chance(3, 4);
       do_reseed = !do_adv && chance(1, 40);
       do_reset  = chance(1, 4000);
+      if (next_restore_random() % 64'd16 == 0) begin
+        restore_sel = !restore_sel;
+      end
+      restore_word = restore_random_word();
       if (do_reset) begin
         @(negedge clk);
         rst_n = 1'b0;
@@ -286,6 +322,16 @@ module tb_nsn_psh;
         reseed = 1'b0;
       end
     end
+
+    // back to the channel register for the rate measurement
+    @(negedge clk);
+    restore_sel = 1'b0;
+    if (restore_checks == 0 || restore_checks == CHECK_CYCLES) begin
+      errors++;
+      $error("tb_nsn_psh: restore select never changed the output source");
+    end
+    $display("tb_nsn_psh: %0d of %0d random cycles checked with the restore word selected",
+             restore_checks, CHECK_CYCLES);
 
     for (int b = 0; b < 3; b++) begin
       if (b > 0 && cap_hits[b] == 0) begin
