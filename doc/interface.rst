@@ -90,6 +90,9 @@ o_pass_rail     out 1     verdict true rail, 1 only for pass
 o_fail_rail     out 1     verdict complement rail, 0 only for pass
 o_busy          out 1     a run is in progress (from start to done)
 o_irq           out 1     interrupt, level, see IRQ_STATUS
+o_if_pass_rail  out 1     in-field true rail, 1 only while slices pass
+o_if_fail_rail  out 1     in-field complement rail (section 14.5)
+o_if_toggle     out 1     changes at the end of every completed slice
 o_pwr_req       out 1     shift-power token request, four-phase
 i_pwr_gnt       in  1     shift-power token grant, four-phase
 =============== === ===== =====================================================
@@ -854,6 +857,22 @@ Offset Name            Access Fields
 0x0B8  ECC_DED_ADDR    RO     15:0 address of the first double-bit error,
                               31 VALID
 0x0BC  PAT_DONE        RO     19:0 patterns completed in the last run
+0x0C0  IF_CTRL         RW     0 ENABLE, 7:4 SLICE_LEN (0 taken as 1),
+                              9:8 SAVE_DIV (0: 2, 1: 4, 2: 8, 3: 2);
+                              reset 32'h0000_0210
+0x0C4  IF_PERIOD       RW     period, cycles, reset 32'd384_000
+0x0C8  IF_TOKEN_LIMIT  RW     token wait limit, cycles, reset START_WDOG_RST
+0x0CC  IF_DRAIN_LIMIT  RW     drain limit, cycles, reset 32'd4_096
+0x0D0  IF_MISS_LIMIT   RW     7:0 consecutive skips, 0 taken as 1, reset 4
+0x0D4  IF_SLICE_LIMIT  RW     slice watchdog, cycles, reset 32'd1_000_000
+0x0D8  IF_STATUS       RO     0 ACTIVE, 1 IN_SLICE, 2 RESULT_VALID,
+                              3 LAST_PASS, 7:4 LAST_REASON, 15:8 MISSES,
+                              16 FAIL, 17 START_REFUSED
+0x0DC  IF_SLICES       RO     completed slices
+0x0E0  IF_SESSIONS     RO     completed sessions
+0x0E4  IF_FIRST_FAIL   RO     15:0 first failing checkpoint interval of the
+                              failing slice, 31 VALID
+0x0E8  IF_CLEAR        WO     0 CLEAR; reads 0
 0x100  CKPT_BUF        RO     entry e at 0x100 + 8e (bits 31:0) and
                               0x104 + 8e (bits 63:32), e = 0 to 31
 ====== =============== ====== ===============================================
@@ -1077,9 +1096,12 @@ cleared, descriptor, initial seed and static mask fetched again). In-field
 testing is LBIST only.
 
 In-field testing is enabled by writing IF_CTRL.ENABLE with 1. The write is
-accepted only when no key-on run is in progress and the last key-on run
-has passed (STATUS.DONE and STATUS.PASS), otherwise it completes with
-PSLVERR and changes nothing. The first session starts at once. Its
+accepted only when no key-on run is in progress or starting, the last
+key-on run has passed (STATUS.DONE and STATUS.PASS), no compression
+session is active and in-field testing is not already enabled. Otherwise
+it completes with PSLVERR and changes nothing. A TAP write of IF_CTRL
+follows the same rule, and once in-field testing is enabled the TAP is
+locked out, so only APB can disable it. The first session starts at once. Its
 descriptor must be valid, have comp_mode clear and a shift length of at
 most SAVE_DEPTH, otherwise the session ends with an in-field fail
 (DESC_DED, or DESC_INVALID for the other cases) before any slice touches
@@ -1241,8 +1263,10 @@ i_axi_rst_n after the acknowledge  slice continues, partition resumes
 Start request (i_sm_start, APB,    refused and IF_STATUS.START_REFUSED set;
 TAP) while enabled                 APB CTRL.START answers PSLVERR
 APB configuration write while      refused with PSLVERR. Only an IF_CTRL
-enabled                            write with ENABLE 0, IF_CLEAR, IRQ
-                                   registers and reads are accepted.
+enabled                            write with ENABLE 0, CTRL.ABORT,
+                                   IF_CLEAR, IRQ registers and reads are
+                                   accepted. CTRL.COMP_ENTER and COMP_EXIT
+                                   are refused as well.
 TAP access while enabled           refused with LOCKOUT, as for a key-on run
 ================================== ==========================================
 
@@ -1252,30 +1276,11 @@ IF_SLICE_LIMIT cycles from the grant to the fence opening.
 14.6 Registers
 --------------
 
-The in-field registers are listed below. While in-field testing is enabled
-every other configuration register (CFG, SEED, GOLDEN, WDOG and the
-in-field limits) refuses writes with PSLVERR, as during a key-on run.
-
-====== =============== ====== ===============================================
-Offset Name            Access Fields
-====== =============== ====== ===============================================
-0x0C0  IF_CTRL         RW     0 ENABLE, 7:4 SLICE_LEN (0 taken as 1),
-                              9:8 SAVE_DIV (0: 2, 1: 4, 2: 8, 3: 2);
-                              reset 32'h0000_0210
-0x0C4  IF_PERIOD       RW     period, cycles, reset 32'd384_000
-0x0C8  IF_TOKEN_LIMIT  RW     token wait limit, cycles, reset START_WDOG_RST
-0x0CC  IF_DRAIN_LIMIT  RW     drain limit, cycles, reset 32'd4_096
-0x0D0  IF_MISS_LIMIT   RW     7:0 consecutive skips, 0 taken as 1, reset 4
-0x0D4  IF_SLICE_LIMIT  RW     slice watchdog, cycles, reset 32'd1_000_000
-0x0D8  IF_STATUS       RO     0 ACTIVE, 1 IN_SLICE, 2 RESULT_VALID,
-                              3 LAST_PASS, 7:4 LAST_REASON, 15:8 MISSES,
-                              16 FAIL, 17 START_REFUSED
-0x0DC  IF_SLICES       RO     completed slices
-0x0E0  IF_SESSIONS     RO     completed sessions
-0x0E4  IF_FIRST_FAIL   RO     15:0 first failing checkpoint interval of the
-                              failing slice, 31 VALID
-0x0E8  IF_CLEAR        WO     0 CLEAR; reads 0
-====== =============== ====== ===============================================
+The in-field registers are placed at 0x0C0 to 0x0E8 of the register map
+(section 12.2), and their fields are described below. While in-field
+testing is enabled every other configuration register (CFG, SEED, GOLDEN,
+WDOG and the in-field limits) refuses writes with PSLVERR, as during a
+key-on run.
 
 ACTIVE is set from the accepted enable to the end of in-field testing.
 IN_SLICE is set from the token request to the fence opening. RESULT_VALID

@@ -8,7 +8,8 @@ module nsn_acc
 #(
     parameter logic [      31:0] IDCODE         = 32'h1A5B_1001,
     parameter logic [WDOG_W-1:0] START_WDOG_RST = 32'd50_000_000,
-    parameter logic [WDOG_W-1:0] RUN_WDOG_RST   = 32'd9_500_000
+    parameter logic [WDOG_W-1:0] RUN_WDOG_RST   = 32'd9_500_000,
+    parameter logic [WDOG_W-1:0] IF_TOKEN_RST   = 32'd50_000_000
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
@@ -76,7 +77,13 @@ module nsn_acc
     input  logic                        i_ded_addr_vld,
     input  logic       [OTP_ADDR_W-1:0] i_ded_addr,
     input  logic                        i_sec_event,
-    input  logic                        i_ded_event
+    input  logic                        i_ded_event,
+    // in-field test
+    output if_cfg_t                     o_if_cfg,
+    output logic                        o_if_clear,
+    input  if_status_t                  i_if_status,
+    input  logic                        i_if_disable,
+    input  logic                        i_if_active
 );
 
   // ==========================================================================
@@ -103,6 +110,17 @@ module nsn_acc
   localparam logic [APB_ADDR_W-1:0] ADDR_SEC_ADDR = 12'h0B4;
   localparam logic [APB_ADDR_W-1:0] ADDR_DED_ADDR = 12'h0B8;
   localparam logic [APB_ADDR_W-1:0] ADDR_PAT_DONE = 12'h0BC;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IF_CTRL = 12'h0C0;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IF_PERIOD = 12'h0C4;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IF_TOKEN_LIMIT = 12'h0C8;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IF_DRAIN_LIMIT = 12'h0CC;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IF_MISS_LIMIT = 12'h0D0;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IF_SLICE_LIMIT = 12'h0D4;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IF_STATUS = 12'h0D8;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IF_SLICES = 12'h0DC;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IF_SESSIONS = 12'h0E0;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IF_FIRST_FAIL = 12'h0E4;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IF_CLEAR = 12'h0E8;
 
   // CFGn at MARKER + 4n, CKPT_BUF over 0x100 to 0x1FC
   localparam logic [5:0] PAGE_CFG = 6'h01;
@@ -125,6 +143,19 @@ module nsn_acc
   localparam int unsigned IRQ_DONE = 0;
   localparam int unsigned IRQ_SEC = 1;
   localparam int unsigned IRQ_LOCKOUT = 2;
+
+  // IF_CTRL fields
+  localparam int unsigned IF_ENABLE = 0;
+  localparam int unsigned IF_SLICE_LEN_LSB = 4;
+  localparam int unsigned IF_SAVE_DIV_LSB = 8;
+
+  // In-field reset values
+  localparam logic [SLICE_W-1:0] IF_SLICE_LEN_RST = SLICE_W'(1);
+  localparam logic [1:0] IF_SAVE_DIV_RST = 2'd2;
+  localparam logic [WDOG_W-1:0] IF_PERIOD_RST = 32'd384_000;
+  localparam logic [WDOG_W-1:0] IF_DRAIN_RST = 32'd4_096;
+  localparam logic [MISS_W-1:0] IF_MISS_RST = MISS_W'(4);
+  localparam logic [WDOG_W-1:0] IF_SLICE_RST = 32'd1_000_000;
 
   localparam logic [OTP_DATA_W-1:0] CFG6_RST = {16'd16, 16'd64};
 
@@ -261,6 +292,7 @@ module nsn_acc
   logic                 hit_ctrl;
   logic                 mapped;
   logic                 config_reg;
+  logic                 if_limit_reg;
   logic [CFG_IDX_W-1:0] cfg_idx;
 
   assign cfg_idx  = addr[CFG_IDX_W+1:2];
@@ -274,7 +306,10 @@ module nsn_acc
       ADDR_START_WDOG, ADDR_RUN_WDOG, ADDR_MARKER,
       ADDR_SEED_LO, ADDR_SEED_HI, ADDR_GOLDEN_LO, ADDR_GOLDEN_HI, ADDR_GOLDEN_EN,
       ADDR_MISR_LO, ADDR_MISR_HI, ADDR_FIRST_FAIL, ADDR_CKPT_COUNT,
-      ADDR_SEC_COUNT, ADDR_SEC_ADDR, ADDR_DED_ADDR, ADDR_PAT_DONE:
+      ADDR_SEC_COUNT, ADDR_SEC_ADDR, ADDR_DED_ADDR, ADDR_PAT_DONE,
+      ADDR_IF_CTRL, ADDR_IF_PERIOD, ADDR_IF_TOKEN_LIMIT, ADDR_IF_DRAIN_LIMIT,
+      ADDR_IF_MISS_LIMIT, ADDR_IF_SLICE_LIMIT, ADDR_IF_STATUS, ADDR_IF_SLICES,
+      ADDR_IF_SESSIONS, ADDR_IF_FIRST_FAIL, ADDR_IF_CLEAR:
       hit_fixed = 1'b1;
       default: hit_fixed = 1'b0;
     endcase
@@ -289,6 +324,16 @@ module nsn_acc
       ADDR_GOLDEN_LO, ADDR_GOLDEN_HI, ADDR_GOLDEN_EN:
       config_reg = 1'b1;
       default: config_reg = hit_cfg;
+    endcase
+  end
+
+  // In-field limits, frozen while in-field testing is enabled
+  always_comb begin
+    unique case (addr)
+      ADDR_IF_PERIOD, ADDR_IF_TOKEN_LIMIT, ADDR_IF_DRAIN_LIMIT, ADDR_IF_MISS_LIMIT,
+      ADDR_IF_SLICE_LIMIT:
+      if_limit_reg = 1'b1;
+      default: if_limit_reg = 1'b0;
     endcase
   end
 
@@ -316,13 +361,23 @@ module nsn_acc
   logic tap_wr_err;
   logic tap_wr_ok;
   logic wr_ok;
+  logic if_enable_r;
+  logic if_on;
+  logic if_ctrl_hit;
+  logic [APB_DATA_W-1:0] if_ctrl_word;
+  logic [APB_DATA_W-1:0] if_ctrl_new;
+  logic if_enable_req;
+  logic if_enable_ok;
+  logic if_err;
+  logic if_refused_apb_r;
+  logic if_refused_tap_r;
 
   // A start in flight counts as busy until the key-on manager reports it
   assign run_busy = i_busy || reg_start_r || tap_start_r;
 
   // An in-system run is any run the TAP did not start
   assign tap_run = i_busy && (i_source == SRC_TAP);
-  assign foreign_run = (i_in_system && (i_source != SRC_TAP)) || reg_start_r;
+  assign foreign_run = (i_in_system && (i_source != SRC_TAP)) || reg_start_r || if_on;
 
   assign start_req = hit_ctrl && strb[0] && wdata[CTRL_START];
   assign abort_req = hit_ctrl && strb[0] && wdata[CTRL_ABORT];
@@ -331,7 +386,21 @@ module nsn_acc
 
   assign ctrl_err = (start_req && !abort_req && (run_busy || session_tap_r)) ||
       ((enter_req || exit_req) && (run_busy || session_tap_r || (enter_req && exit_req)));
-  assign wr_err = !mapped || (config_reg && run_busy) || ctrl_err;
+
+  // In-field testing counts as enabled until nsn_kon has ended its session,
+  // so a disable written during a slice keeps the refusals until the slice
+  // boundary.
+  assign if_on = if_enable_r || i_if_active;
+  assign if_ctrl_hit = (addr == ADDR_IF_CTRL);
+  assign if_ctrl_new = merge_bytes(if_ctrl_word, wdata, strb);
+  assign if_enable_req = if_ctrl_hit && if_ctrl_new[IF_ENABLE];
+  assign if_enable_ok = !run_busy && i_done && i_pass && !session_r && !if_on;
+
+  // CTRL.ABORT alone stays open, because an abort ends the session
+  assign if_err = (if_enable_req && !if_enable_ok) ||
+      (if_on && (config_reg || if_limit_reg || (start_req && !abort_req) || enter_req || exit_req));
+
+  assign wr_err = !mapped || (config_reg && run_busy) || ctrl_err || if_err;
   assign apb_wr_ok = wr_access && !wr_err;
 
   // The TAP controls runs through ATE_CTRL only, so it may not write CTRL
@@ -454,7 +523,10 @@ module nsn_acc
     end
   end
 
-  assign o_reg_start = reg_start_r;
+  // A start refused while in-field testing is enabled still reaches nsn_kon,
+  // which sets IF_STATUS.START_REFUSED. It is passed on only while still
+  // enabled, so nsn_kon, blocking starts on the same levels, never takes it.
+  assign o_reg_start = reg_start_r || (if_refused_apb_r && if_on);
   assign o_reg_cfg_src = reg_cfg_src_r;
   assign o_reg_abort = reg_abort_r;
 
@@ -479,10 +551,10 @@ module nsn_acc
     end
   end
 
-  // The TAP aborts only a run it started. Its reset is a level, held until
-  // the run has ended.
-  assign o_tap_start = tap_start_r;
-  assign o_tap_abort = tap_run && (tap_abort_r || tap_rst);
+  // The TAP aborts only a run it started, and never an in-field session.
+  // Its reset is a level, held until the run has ended.
+  assign o_tap_start = tap_start_r || (if_refused_tap_r && if_on);
+  assign o_tap_abort = tap_run && !if_on && (tap_abort_r || tap_rst);
 
   // ==========================================================================
   // Compression session
@@ -524,6 +596,98 @@ module nsn_acc
       end
     end
   end
+
+  // ==========================================================================
+  // In-field registers
+  // ==========================================================================
+  logic [SLICE_W-1:0] if_slice_len_r;
+  logic [        1:0] if_save_div_r;
+  logic [ WDOG_W-1:0] if_period_r;
+  logic [ WDOG_W-1:0] if_token_r;
+  logic [ WDOG_W-1:0] if_drain_r;
+  logic [ MISS_W-1:0] if_miss_r;
+  logic [ WDOG_W-1:0] if_slice_r;
+  logic               if_clear_r;
+  logic               if_start_apb;
+  logic               if_start_tap;
+
+  always_comb begin
+    if_ctrl_word                            = '0;
+    if_ctrl_word[IF_ENABLE]                 = if_enable_r;
+    if_ctrl_word[IF_SLICE_LEN_LSB+:SLICE_W] = if_slice_len_r;
+    if_ctrl_word[IF_SAVE_DIV_LSB+:2]        = if_save_div_r;
+  end
+
+  // An ENABLE 0 write while enabled clears ENABLE and keeps the fields
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      if_enable_r    <= 1'b0;
+      if_slice_len_r <= IF_SLICE_LEN_RST;
+      if_save_div_r  <= IF_SAVE_DIV_RST;
+    end else if (wr_ok && if_ctrl_hit) begin
+      if_enable_r <= if_ctrl_new[IF_ENABLE];
+      if (!if_on) begin
+        if_slice_len_r <= if_ctrl_new[IF_SLICE_LEN_LSB+:SLICE_W];
+        if_save_div_r  <= if_ctrl_new[IF_SAVE_DIV_LSB+:2];
+      end
+    end else if (i_if_disable) begin
+      if_enable_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      if_period_r <= IF_PERIOD_RST;
+      if_token_r  <= IF_TOKEN_RST;
+      if_drain_r  <= IF_DRAIN_RST;
+      if_miss_r   <= IF_MISS_RST;
+      if_slice_r  <= IF_SLICE_RST;
+    end else if (wr_ok) begin
+      unique case (addr)
+        ADDR_IF_PERIOD:      if_period_r <= merge_bytes(if_period_r, wdata, strb);
+        ADDR_IF_TOKEN_LIMIT: if_token_r <= merge_bytes(if_token_r, wdata, strb);
+        ADDR_IF_DRAIN_LIMIT: if_drain_r <= merge_bytes(if_drain_r, wdata, strb);
+        ADDR_IF_MISS_LIMIT: begin
+          if (strb[0]) begin
+            if_miss_r <= wdata[MISS_W-1:0];
+          end
+        end
+        ADDR_IF_SLICE_LIMIT: if_slice_r <= merge_bytes(if_slice_r, wdata, strb);
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  assign if_start_apb = wr_access && start_req && !abort_req && if_on;
+  assign if_start_tap = tap_ate && ate_start && !ate_abort && if_on;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      if_clear_r       <= 1'b0;
+      if_refused_apb_r <= 1'b0;
+      if_refused_tap_r <= 1'b0;
+    end else begin
+      if_clear_r       <= wr_ok && (addr == ADDR_IF_CLEAR) && strb[0] && wdata[0];
+      if_refused_apb_r <= if_start_apb;
+      if_refused_tap_r <= if_start_tap;
+    end
+  end
+
+  // Save divide code 3 is taken as 2
+  always_comb begin
+    o_if_cfg             = '0;
+    o_if_cfg.enable      = if_enable_r;
+    o_if_cfg.slice_len   = if_slice_len_r;
+    o_if_cfg.save_div    = (if_save_div_r == 2'd3) ? DIV_2 : div_e'(if_save_div_r);
+    o_if_cfg.period      = if_period_r;
+    o_if_cfg.token_limit = if_token_r;
+    o_if_cfg.drain_limit = if_drain_r;
+    o_if_cfg.miss_limit  = if_miss_r;
+    o_if_cfg.slice_limit = if_slice_r;
+  end
+
+  assign o_if_clear = if_clear_r;
 
   // ==========================================================================
   // Status and interrupts
@@ -577,6 +741,8 @@ module nsn_acc
   // Read data
   // ==========================================================================
   logic [APB_DATA_W-1:0] status_word;
+  logic [APB_DATA_W-1:0] if_status_word;
+  logic [APB_DATA_W-1:0] if_first_fail_word;
   logic [APB_DATA_W-1:0] rd_value;
   logic [APB_DATA_W-1:0] rd_data_r;
   logic                  rd_err_r;
@@ -598,32 +764,56 @@ module nsn_acc
   end
 
   always_comb begin
+    if_status_word       = '0;
+    if_status_word[0]    = i_if_status.active;
+    if_status_word[1]    = i_if_status.in_slice;
+    if_status_word[2]    = i_if_status.result_valid;
+    if_status_word[3]    = i_if_status.last_pass;
+    if_status_word[7:4]  = i_if_status.last_reason;
+    if_status_word[15:8] = i_if_status.misses;
+    if_status_word[16]   = i_if_status.fail;
+    if_status_word[17]   = i_if_status.start_refused;
+  end
+
+  assign if_first_fail_word = {i_if_status.first_fail_vld, 15'd0, i_if_status.first_fail_idx};
+
+  always_comb begin
     rd_value = '0;
     if (hit_cfg) begin
       rd_value = cfg_read_words[cfg_idx];
     end else begin
       unique case (addr)
-        ADDR_ID:         rd_value = IDCODE;
-        ADDR_STATUS:     rd_value = status_word;
-        ADDR_IRQ_STATUS: rd_value[IRQ_W-1:0] = irq_status_r;
-        ADDR_IRQ_ENABLE: rd_value[IRQ_W-1:0] = irq_enable_r;
-        ADDR_START_WDOG: rd_value = start_wdog_r;
-        ADDR_RUN_WDOG:   rd_value = run_wdog_r;
-        ADDR_MARKER:     rd_value = DESC_MARKER;
-        ADDR_SEED_LO:    rd_value = seed_r[31:0];
-        ADDR_SEED_HI:    rd_value = seed_r[63:32];
-        ADDR_GOLDEN_LO:  rd_value = golden_r[31:0];
-        ADDR_GOLDEN_HI:  rd_value = golden_r[63:32];
-        ADDR_GOLDEN_EN:  rd_value[0] = golden_en_r;
-        ADDR_MISR_LO:    rd_value = i_sig[31:0];
-        ADDR_MISR_HI:    rd_value = i_sig[63:32];
-        ADDR_FIRST_FAIL: rd_value = {i_first_fail_vld, 15'd0, i_first_fail_idx};
-        ADDR_CKPT_COUNT: rd_value[CNT16_W-1:0] = i_ckpt_count;
-        ADDR_SEC_COUNT:  rd_value[CNT16_W-1:0] = i_sec_count;
-        ADDR_SEC_ADDR:   rd_value = {i_sec_addr_vld, 15'd0, i_sec_addr};
-        ADDR_DED_ADDR:   rd_value = {i_ded_addr_vld, 15'd0, i_ded_addr};
-        ADDR_PAT_DONE:   rd_value[PAT_W-1:0] = i_pat_done;
-        default:         rd_value = '0;
+        ADDR_ID:             rd_value = IDCODE;
+        ADDR_STATUS:         rd_value = status_word;
+        ADDR_IRQ_STATUS:     rd_value[IRQ_W-1:0] = irq_status_r;
+        ADDR_IRQ_ENABLE:     rd_value[IRQ_W-1:0] = irq_enable_r;
+        ADDR_START_WDOG:     rd_value = start_wdog_r;
+        ADDR_RUN_WDOG:       rd_value = run_wdog_r;
+        ADDR_MARKER:         rd_value = DESC_MARKER;
+        ADDR_SEED_LO:        rd_value = seed_r[31:0];
+        ADDR_SEED_HI:        rd_value = seed_r[63:32];
+        ADDR_GOLDEN_LO:      rd_value = golden_r[31:0];
+        ADDR_GOLDEN_HI:      rd_value = golden_r[63:32];
+        ADDR_GOLDEN_EN:      rd_value[0] = golden_en_r;
+        ADDR_MISR_LO:        rd_value = i_sig[31:0];
+        ADDR_MISR_HI:        rd_value = i_sig[63:32];
+        ADDR_FIRST_FAIL:     rd_value = {i_first_fail_vld, 15'd0, i_first_fail_idx};
+        ADDR_CKPT_COUNT:     rd_value[CNT16_W-1:0] = i_ckpt_count;
+        ADDR_SEC_COUNT:      rd_value[CNT16_W-1:0] = i_sec_count;
+        ADDR_SEC_ADDR:       rd_value = {i_sec_addr_vld, 15'd0, i_sec_addr};
+        ADDR_DED_ADDR:       rd_value = {i_ded_addr_vld, 15'd0, i_ded_addr};
+        ADDR_PAT_DONE:       rd_value[PAT_W-1:0] = i_pat_done;
+        ADDR_IF_CTRL:        rd_value = if_ctrl_word;
+        ADDR_IF_PERIOD:      rd_value = if_period_r;
+        ADDR_IF_TOKEN_LIMIT: rd_value = if_token_r;
+        ADDR_IF_DRAIN_LIMIT: rd_value = if_drain_r;
+        ADDR_IF_MISS_LIMIT:  rd_value[MISS_W-1:0] = if_miss_r;
+        ADDR_IF_SLICE_LIMIT: rd_value = if_slice_r;
+        ADDR_IF_STATUS:      rd_value = if_status_word;
+        ADDR_IF_SLICES:      rd_value = i_if_status.slices;
+        ADDR_IF_SESSIONS:    rd_value = i_if_status.sessions;
+        ADDR_IF_FIRST_FAIL:  rd_value = if_first_fail_word;
+        default:             rd_value = '0;
       endcase
     end
   end
@@ -770,6 +960,24 @@ module nsn_acc
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     tap_exec |=> !o_reg_start && !o_reg_abort)
   else $error("nsn_acc: TAP access drove the APB run control");
+
+  a_if_enable_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_ok && if_enable_req |-> if_enable_ok)
+  else $error("nsn_acc: in-field enable accepted against the enable rule");
+
+  a_if_frozen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_ok && if_on |-> !(config_reg || if_limit_reg || if_enable_req))
+  else $error("nsn_acc: configuration write accepted while in-field testing is enabled");
+
+  a_if_no_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) if_on |=> !reg_start_r && !tap_start_r)
+  else $error("nsn_acc: start issued while in-field testing is enabled");
+
+  a_if_refused_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_reg_start && !reg_start_r) || (o_tap_start && !tap_start_r) |-> if_on)
+  else $error("nsn_acc: refused start passed on with in-field testing off");
 
   a_session_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) session_tap_r |-> session_r)

@@ -71,6 +71,9 @@
 #define NSN_REASON_NO_GOLDEN            8u
 #define NSN_REASON_DESC_INVALID         9u
 #define NSN_REASON_RESET                10u
+#define NSN_REASON_CRC                  11u
+#define NSN_REASON_MISSED               12u
+#define NSN_REASON_SLICE_WDOG           13u
 
 /* ==========================================================================
  * Interrupts
@@ -264,6 +267,61 @@
 #define NSN_ECC_DED_ADDR_ADDR_MASK      0x0000FFFFu
 #define NSN_ECC_DED_ADDR_VALID_SHIFT    31u
 #define NSN_ECC_DED_ADDR_VALID_MASK     0x80000000u
+
+/* ==========================================================================
+ * In-field test
+ * ========================================================================== */
+#define NSN_IF_CTRL_OFFSET                  0x0C0u
+#define NSN_IF_CTRL_ENABLE_SHIFT            0u
+#define NSN_IF_CTRL_ENABLE_MASK             0x00000001u
+#define NSN_IF_CTRL_SLICE_LEN_SHIFT         4u
+#define NSN_IF_CTRL_SLICE_LEN_MASK          0x000000F0u
+#define NSN_IF_CTRL_SAVE_DIV_SHIFT          8u
+#define NSN_IF_CTRL_SAVE_DIV_MASK           0x00000300u
+#define NSN_IF_CTRL_RESET                   0x00000210u
+
+#define NSN_IF_PERIOD_OFFSET                0x0C4u
+#define NSN_IF_PERIOD_RESET                 384000u
+#define NSN_IF_TOKEN_LIMIT_OFFSET           0x0C8u
+#define NSN_IF_TOKEN_LIMIT_RESET            NSN_START_WDOG_RESET
+#define NSN_IF_DRAIN_LIMIT_OFFSET           0x0CCu
+#define NSN_IF_DRAIN_LIMIT_RESET            4096u
+#define NSN_IF_MISS_LIMIT_OFFSET            0x0D0u
+#define NSN_IF_MISS_LIMIT_COUNT_SHIFT       0u
+#define NSN_IF_MISS_LIMIT_COUNT_MASK        0x000000FFu
+#define NSN_IF_MISS_LIMIT_RESET             4u
+#define NSN_IF_SLICE_LIMIT_OFFSET           0x0D4u
+#define NSN_IF_SLICE_LIMIT_RESET            1000000u
+
+#define NSN_IF_STATUS_OFFSET                0x0D8u
+#define NSN_IF_STATUS_ACTIVE_SHIFT          0u
+#define NSN_IF_STATUS_ACTIVE_MASK           0x00000001u
+#define NSN_IF_STATUS_IN_SLICE_SHIFT        1u
+#define NSN_IF_STATUS_IN_SLICE_MASK         0x00000002u
+#define NSN_IF_STATUS_RESULT_VALID_SHIFT    2u
+#define NSN_IF_STATUS_RESULT_VALID_MASK     0x00000004u
+#define NSN_IF_STATUS_LAST_PASS_SHIFT       3u
+#define NSN_IF_STATUS_LAST_PASS_MASK        0x00000008u
+#define NSN_IF_STATUS_LAST_REASON_SHIFT     4u
+#define NSN_IF_STATUS_LAST_REASON_MASK      0x000000F0u
+#define NSN_IF_STATUS_MISSES_SHIFT          8u
+#define NSN_IF_STATUS_MISSES_MASK           0x0000FF00u
+#define NSN_IF_STATUS_FAIL_SHIFT            16u
+#define NSN_IF_STATUS_FAIL_MASK             0x00010000u
+#define NSN_IF_STATUS_START_REFUSED_SHIFT   17u
+#define NSN_IF_STATUS_START_REFUSED_MASK    0x00020000u
+
+#define NSN_IF_SLICES_OFFSET                0x0DCu
+#define NSN_IF_SESSIONS_OFFSET              0x0E0u
+#define NSN_IF_FIRST_FAIL_OFFSET            0x0E4u
+#define NSN_IF_FIRST_FAIL_INDEX_SHIFT       0u
+#define NSN_IF_FIRST_FAIL_INDEX_MASK        0x0000FFFFu
+#define NSN_IF_FIRST_FAIL_VALID_SHIFT       31u
+#define NSN_IF_FIRST_FAIL_VALID_MASK        0x80000000u
+
+#define NSN_IF_CLEAR_OFFSET                 0x0E8u
+#define NSN_IF_CLEAR_CLEAR_SHIFT            0u
+#define NSN_IF_CLEAR_CLEAR_MASK             0x00000001u
 
 /* ==========================================================================
  * Checkpoint buffer

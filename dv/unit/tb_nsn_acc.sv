@@ -67,11 +67,18 @@ module tb_nsn_acc;
   logic       [OTP_ADDR_W-1:0] ded_addr;
   logic                        sec_event;
   logic                        ded_event;
+  if_cfg_t                     if_cfg;
+  logic                        if_clear;
+  if_status_t                  if_status;
+  logic                        if_disable;
+  logic                        if_active;
 
+  // The token limit resets to the start watchdog's value, as in nsn_top
   nsn_acc #(
       .IDCODE        (IDCODE),
       .START_WDOG_RST(START_WDOG_RST),
-      .RUN_WDOG_RST  (RUN_WDOG_RST)
+      .RUN_WDOG_RST  (RUN_WDOG_RST),
+      .IF_TOKEN_RST  (START_WDOG_RST)
   ) u_dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
@@ -126,7 +133,12 @@ module tb_nsn_acc;
       .i_ded_addr_vld  (ded_addr_vld),
       .i_ded_addr      (ded_addr),
       .i_sec_event     (sec_event),
-      .i_ded_event     (ded_event)
+      .i_ded_event     (ded_event),
+      .o_if_cfg        (if_cfg),
+      .o_if_clear      (if_clear),
+      .i_if_status     (if_status),
+      .i_if_disable    (if_disable),
+      .i_if_active     (if_active)
   );
 
   // ==========================================================================
@@ -155,10 +167,14 @@ module tb_nsn_acc;
   // Pulse monitors
   int unsigned start_pulses;
   int unsigned abort_pulses;
+  int unsigned clear_pulses;
+  logic        clear_d;
 
   initial begin
     start_pulses = 0;
     abort_pulses = 0;
+    clear_pulses = 0;
+    clear_d      = 1'b0;
   end
 
   always @(posedge clk) begin
@@ -168,6 +184,14 @@ module tb_nsn_acc;
     if (reg_abort) begin
       abort_pulses <= abort_pulses + 1;
     end
+    if (if_clear) begin
+      clear_pulses <= clear_pulses + 1;
+    end
+    if (clear_d && if_clear) begin
+      errors++;
+      $error("tb_nsn_acc: o_if_clear longer than one cycle");
+    end
+    clear_d <= if_clear;
   end
 
   // ==========================================================================
@@ -286,6 +310,12 @@ module tb_nsn_acc;
   logic [63:0] golden_model;
   logic        golden_en_model;
   logic [ 2:0] irq_enable_model;
+  logic [31:0] if_ctrl_model;
+  logic [31:0] if_period_model;
+  logic [31:0] if_token_model;
+  logic [31:0] if_drain_model;
+  logic [31:0] if_miss_model;
+  logic [31:0] if_slice_model;
 
   function automatic logic [31:0] strobe_merge(
       input logic [31:0] old_value, input logic [31:0] new_value, input logic [3:0] strb);
@@ -420,6 +450,89 @@ module tb_nsn_acc;
              "o_cfg.tp_groups");
   endtask
 
+  // In-field registers against the model, also on the record port. Save
+  // divide code 3 is taken as divide 2.
+  localparam logic [31:0] IF_CTRL_BITS = NSN_IF_CTRL_ENABLE_MASK | NSN_IF_CTRL_SLICE_LEN_MASK
+      | NSN_IF_CTRL_SAVE_DIV_MASK;
+
+  task automatic check_if_port();
+    logic [31:0] code;
+    code = field(if_ctrl_model, NSN_IF_CTRL_SAVE_DIV_MASK, NSN_IF_CTRL_SAVE_DIV_SHIFT);
+    check_eq(32'(if_cfg.enable), field(
+             if_ctrl_model, NSN_IF_CTRL_ENABLE_MASK, NSN_IF_CTRL_ENABLE_SHIFT), "o_if_cfg.enable");
+    check_eq(32'(if_cfg.slice_len), field(
+             if_ctrl_model, NSN_IF_CTRL_SLICE_LEN_MASK, NSN_IF_CTRL_SLICE_LEN_SHIFT),
+             "o_if_cfg.slice_len");
+    check_eq(32'(if_cfg.save_div), (code == 3) ? 32'(DIV_2) : code, "o_if_cfg.save_div");
+    check_eq(if_cfg.period, if_period_model, "o_if_cfg.period");
+    check_eq(if_cfg.token_limit, if_token_model, "o_if_cfg.token_limit");
+    check_eq(if_cfg.drain_limit, if_drain_model, "o_if_cfg.drain_limit");
+    check_eq(32'(if_cfg.miss_limit), if_miss_model, "o_if_cfg.miss_limit");
+    check_eq(if_cfg.slice_limit, if_slice_model, "o_if_cfg.slice_limit");
+  endtask
+
+  task automatic check_if_rw();
+    read_expect(NSN_IF_CTRL_OFFSET, if_ctrl_model);
+    read_expect(NSN_IF_PERIOD_OFFSET, if_period_model);
+    read_expect(NSN_IF_TOKEN_LIMIT_OFFSET, if_token_model);
+    read_expect(NSN_IF_DRAIN_LIMIT_OFFSET, if_drain_model);
+    read_expect(NSN_IF_MISS_LIMIT_OFFSET, if_miss_model);
+    read_expect(NSN_IF_SLICE_LIMIT_OFFSET, if_slice_model);
+    check_if_port();
+  endtask
+
+  task automatic reset_if_model();
+    if_ctrl_model   = NSN_IF_CTRL_RESET;
+    if_period_model = NSN_IF_PERIOD_RESET;
+    if_token_model  = START_WDOG_RST;
+    if_drain_model  = NSN_IF_DRAIN_LIMIT_RESET;
+    if_miss_model   = NSN_IF_MISS_LIMIT_RESET;
+    if_slice_model  = NSN_IF_SLICE_LIMIT_RESET;
+  endtask
+
+  localparam int unsigned NUM_IF_LIMITS = 5;
+
+  function automatic logic [11:0] if_limit_addr(input int unsigned pick);
+    unique case (pick)
+      0:       return NSN_IF_PERIOD_OFFSET;
+      1:       return NSN_IF_TOKEN_LIMIT_OFFSET;
+      2:       return NSN_IF_DRAIN_LIMIT_OFFSET;
+      3:       return NSN_IF_MISS_LIMIT_OFFSET;
+      default: return NSN_IF_SLICE_LIMIT_OFFSET;
+    endcase
+  endfunction
+
+  // One in-field limit, written through the model
+  task automatic write_if_limit(input int unsigned pick, input logic [31:0] data,
+                                input logic [3:0] strb);
+    write_ok(if_limit_addr(pick), data, strb);
+    unique case (pick)
+      0: if_period_model = strobe_merge(if_period_model, data, strb);
+      1: if_token_model = strobe_merge(if_token_model, data, strb);
+      2: if_drain_model = strobe_merge(if_drain_model, data, strb);
+      3: if_miss_model = strobe_merge(if_miss_model, data, strb) & NSN_IF_MISS_LIMIT_COUNT_MASK;
+      default: if_slice_model = strobe_merge(if_slice_model, data, strb);
+    endcase
+  endtask
+
+  function automatic logic [31:0] if_ctrl_value(input logic enable, input logic [31:0] slice_len,
+                                                input logic [31:0] save_div);
+    return ((32'(enable) << NSN_IF_CTRL_ENABLE_SHIFT) & NSN_IF_CTRL_ENABLE_MASK)
+        | ((slice_len << NSN_IF_CTRL_SLICE_LEN_SHIFT) & NSN_IF_CTRL_SLICE_LEN_MASK)
+        | ((save_div << NSN_IF_CTRL_SAVE_DIV_SHIFT) & NSN_IF_CTRL_SAVE_DIV_MASK);
+  endfunction
+
+  function automatic logic [31:0] if_status_word();
+    return (32'(if_status.active) << NSN_IF_STATUS_ACTIVE_SHIFT)
+        | (32'(if_status.in_slice) << NSN_IF_STATUS_IN_SLICE_SHIFT)
+        | (32'(if_status.result_valid) << NSN_IF_STATUS_RESULT_VALID_SHIFT)
+        | (32'(if_status.last_pass) << NSN_IF_STATUS_LAST_PASS_SHIFT)
+        | (32'(if_status.last_reason) << NSN_IF_STATUS_LAST_REASON_SHIFT)
+        | (32'(if_status.misses) << NSN_IF_STATUS_MISSES_SHIFT)
+        | (32'(if_status.fail) << NSN_IF_STATUS_FAIL_SHIFT)
+        | (32'(if_status.start_refused) << NSN_IF_STATUS_START_REFUSED_SHIFT);
+  endfunction
+
   task automatic check_all_rw();
     for (int unsigned n = NSN_CFG_FIRST; n <= NSN_CFG_LAST; n++) begin
       read_expect(NSN_CFG_BASE_OFFSET + 12'(4 * n), cfg_model[n]);
@@ -439,6 +552,8 @@ module tb_nsn_acc;
     check(reg_golden_en === golden_en_model, "o_reg_golden_en");
     check_cfg_port();
   endtask
+
+  localparam int unsigned NUM_CONFIG = 22;
 
   // One configuration-class register chosen at random, written through the model
   task automatic write_config(input int unsigned pick, input logic [31:0] data,
@@ -498,10 +613,35 @@ module tb_nsn_acc;
     endcase
   endfunction
 
+  // Every write that in-field testing refuses: PSLVERR and no change. A
+  // refused start still reaches the key-on manager as a start event, with
+  // the source of the last accepted start.
+  task automatic check_if_refusals(input string what);
+    int unsigned starts;
+    logic        cfg_src;
+    starts  = start_pulses;
+    cfg_src = reg_cfg_src;
+    for (int pick = 0; pick < NUM_CONFIG; pick++) begin
+      write_err(config_addr(pick), $urandom);
+    end
+    for (int pick = 0; pick < NUM_IF_LIMITS; pick++) begin
+      write_err(if_limit_addr(pick), $urandom);
+    end
+    write_err(NSN_IF_CTRL_OFFSET, if_ctrl_value(1'b1, 32'($urandom), 32'($urandom)));
+    write_err(NSN_CTRL_OFFSET, NSN_CTRL_COMP_ENTER_MASK);
+    write_err(NSN_CTRL_OFFSET, NSN_CTRL_START_MASK);
+    write_err(NSN_CTRL_OFFSET, NSN_CTRL_START_MASK | NSN_CTRL_CFG_SRC_MASK);
+    repeat (2) @(negedge clk);
+    check(start_pulses == starts + 2, {"refused starts not passed on ", what});
+    check(reg_cfg_src == cfg_src, {"CFG_SRC taken from a refused start ", what});
+    check(!cfg.comp_mode, {"compression session entered ", what});
+    check_all_rw();
+    check_if_rw();
+  endtask
+
   // ==========================================================================
   // Test sequence
   // ==========================================================================
-  localparam int unsigned NUM_CONFIG = 22;
 
   logic [11:0] unmapped[] = '{
       12'h014,
@@ -513,8 +653,8 @@ module tb_nsn_acc;
       12'h094,
       12'h098,
       12'h09C,
-      12'h0C0,
-      12'h0D0,
+      12'h0EC,
+      12'h0F0,
       12'h0FC,
       12'h200,
       12'h204,
@@ -528,6 +668,7 @@ module tb_nsn_acc;
     logic               err;
     int unsigned        starts;
     int unsigned        aborts;
+    int unsigned        count;
 
     errors         = 0;
     rst_n          = 1'b0;
@@ -559,6 +700,9 @@ module tb_nsn_acc;
     ded_addr       = '0;
     sec_event      = 1'b0;
     ded_event      = 1'b0;
+    if_status      = '0;
+    if_disable     = 1'b0;
+    if_active      = 1'b0;
     for (int e = 0; e < CKPT_ENTRIES; e++) begin
       buf_mem[e] = {$urandom, $urandom};
     end
@@ -593,6 +737,7 @@ module tb_nsn_acc;
     golden_model     = '0;
     golden_en_model  = 1'b0;
     irq_enable_model = '0;
+    reset_if_model();
 
     read_expect(NSN_ID_OFFSET, IDCODE);
     read_expect(NSN_MARKER_OFFSET, NSN_MARKER_VALUE);
@@ -600,7 +745,14 @@ module tb_nsn_acc;
     read_expect(NSN_IRQ_STATUS_OFFSET, '0);
     read_expect(NSN_STATUS_OFFSET, '0);
     check_all_rw();
+    check_if_rw();
+    read_expect(NSN_IF_STATUS_OFFSET, '0);
+    read_expect(NSN_IF_SLICES_OFFSET, '0);
+    read_expect(NSN_IF_SESSIONS_OFFSET, '0);
+    read_expect(NSN_IF_FIRST_FAIL_OFFSET, '0);
+    read_expect(NSN_IF_CLEAR_OFFSET, '0);
     check(cfg.soft_shifts == 16'd64 && cfg.part_rst_cycles == 16'd16, "CFG6 reset record");
+    check(!if_clear, "o_if_clear quiet after reset");
     check(!irq && !reg_start && !reg_abort, "run control idle after reset");
     check(!tdo && !tdo_en && !tap_start && !tap_abort, "TAP outputs quiet");
 
@@ -855,6 +1007,173 @@ module tb_nsn_acc;
     check_all_rw();
 
     // ------------------------------------------------------------------------
+    // In-field registers while in-field testing is off
+    // ------------------------------------------------------------------------
+    done = 1'b0;
+    pass = 1'b0;
+    for (int pick = 0; pick < int'(NUM_IF_LIMITS); pick++) begin
+      write_if_limit(pick, $urandom, 4'hF);
+    end
+    for (int k = 0; k < 60; k++) begin
+      write_if_limit($urandom_range(NUM_IF_LIMITS - 1), $urandom, 4'($urandom));
+    end
+    check_if_rw();
+    for (int code = 0; code < 4; code++) begin
+      data = if_ctrl_value(1'b0, 32'($urandom), 32'(code));
+      write_ok(NSN_IF_CTRL_OFFSET, data | (32'($urandom) & ~IF_CTRL_BITS));
+      if_ctrl_model = data;
+      check_if_rw();
+    end
+    for (int k = 0; k < 20; k++) begin
+      data  = 32'($urandom) & ~NSN_IF_CTRL_ENABLE_MASK;
+      pstrb = 4'($urandom);
+      write_ok(NSN_IF_CTRL_OFFSET, data, pstrb);
+      if_ctrl_model = strobe_merge(if_ctrl_model, data, pstrb) & IF_CTRL_BITS;
+    end
+    check_if_rw();
+
+    // A key-on run does not freeze the in-field limits
+    busy = 1'b1;
+    write_if_limit(0, $urandom, 4'hF);
+    data = if_ctrl_value(1'b0, 32'd2, 32'd1);
+    write_ok(NSN_IF_CTRL_OFFSET, data);
+    if_ctrl_model = data;
+    busy = 1'b0;
+    check_if_rw();
+
+    // ------------------------------------------------------------------------
+    // Enable rule
+    // ------------------------------------------------------------------------
+    want = if_ctrl_value(1'b1, 32'd3, 32'd0);
+    write_err(NSN_IF_CTRL_OFFSET, want);
+    done = 1'b1;
+    write_err(NSN_IF_CTRL_OFFSET, want);
+    done = 1'b0;
+    pass = 1'b1;
+    write_err(NSN_IF_CTRL_OFFSET, want);
+    done = 1'b1;
+    busy = 1'b1;
+    write_err(NSN_IF_CTRL_OFFSET, want);
+    busy = 1'b0;
+    write_ok(NSN_CTRL_OFFSET, NSN_CTRL_COMP_ENTER_MASK);
+    write_err(NSN_IF_CTRL_OFFSET, want);
+    write_ok(NSN_CTRL_OFFSET, NSN_CTRL_COMP_EXIT_MASK);
+    check_if_rw();
+    check(!if_cfg.enable, "in-field testing enabled by a refused write");
+
+    write_ok(NSN_IF_CTRL_OFFSET, want);
+    if_ctrl_model = want;
+    check_if_rw();
+    check(if_cfg.enable, "in-field testing not enabled after a passing key-on run");
+
+    // ------------------------------------------------------------------------
+    // Writes while enabled
+    // ------------------------------------------------------------------------
+    check_if_refusals("while enabled");
+
+    // Without its byte strobe ENABLE keeps its 1, so the write is refused
+    write_err(NSN_IF_CTRL_OFFSET, 32'h0, 4'b1110);
+    check_if_rw();
+
+    // Abort, interrupt registers, IF_CLEAR and reads stay open
+    starts = start_pulses;
+    aborts = abort_pulses;
+    write_ok(NSN_CTRL_OFFSET, NSN_CTRL_ABORT_MASK);
+    write_ok(NSN_CTRL_OFFSET, NSN_CTRL_START_MASK | NSN_CTRL_ABORT_MASK);
+    repeat (2) @(negedge clk);
+    check(start_pulses == starts && abort_pulses == aborts + 2, "abort while enabled");
+    irq_enable_model = 3'b101;
+    write_ok(NSN_IRQ_ENABLE_OFFSET, 32'(irq_enable_model));
+    write_ok(NSN_IRQ_STATUS_OFFSET, 32'h7);
+    read_expect(NSN_IRQ_STATUS_OFFSET, '0);
+
+    count = clear_pulses;
+    write_ok(NSN_IF_CLEAR_OFFSET, NSN_IF_CLEAR_CLEAR_MASK);
+    repeat (2) @(negedge clk);
+    check(clear_pulses == count + 1, "IF_CLEAR did not pulse o_if_clear once");
+    write_ok(NSN_IF_CLEAR_OFFSET, ~NSN_IF_CLEAR_CLEAR_MASK);
+    write_ok(NSN_IF_CLEAR_OFFSET, NSN_IF_CLEAR_CLEAR_MASK, 4'b1110);
+    repeat (2) @(negedge clk);
+    check(clear_pulses == count + 1, "o_if_clear without CLEAR written");
+    read_expect(NSN_IF_CLEAR_OFFSET, '0);
+
+    for (int k = 0; k < 20; k++) begin
+      @(negedge clk);
+      if_status = {$urandom, $urandom, $urandom, $urandom};
+      if_status.last_reason = reason_e'($urandom_range(13));
+      read_expect(NSN_IF_STATUS_OFFSET, if_status_word());
+      read_expect(NSN_IF_SLICES_OFFSET, if_status.slices);
+      read_expect(NSN_IF_SESSIONS_OFFSET, if_status.sessions);
+      read_expect(NSN_IF_FIRST_FAIL_OFFSET,
+                  (32'(if_status.first_fail_vld) << NSN_IF_FIRST_FAIL_VALID_SHIFT)
+                  | (32'(if_status.first_fail_idx) << NSN_IF_FIRST_FAIL_INDEX_SHIFT));
+    end
+    if_status = '0;
+    check_if_rw();
+
+    // ------------------------------------------------------------------------
+    // Disable
+    // ------------------------------------------------------------------------
+    // if_active stands in for the session of the key-on manager, which runs
+    // on to the slice boundary after a disable
+    @(negedge clk);
+    if_active = 1'b1;
+    write_ok(NSN_IF_CTRL_OFFSET, if_ctrl_value(1'b0, 32'd9, 32'd2));
+    if_ctrl_model &= ~NSN_IF_CTRL_ENABLE_MASK;
+    check_if_rw();
+    check_if_refusals("until the session has ended");
+    write_ok(NSN_IF_CTRL_OFFSET, if_ctrl_value(1'b0, 32'd4, 32'd1));
+    check_if_rw();
+
+    // A start refused in the last cycle of the session is not passed on
+    starts = start_pulses;
+    fork
+      write_err(NSN_CTRL_OFFSET, NSN_CTRL_START_MASK);
+      begin
+        do @(posedge clk); while (!(psel && penable));
+        #1;
+        if_active = 1'b0;
+      end
+    join
+    repeat (2) @(negedge clk);
+    check(start_pulses == starts, "refused start passed on after the session");
+
+    // Off again: fields, limits and starts are written as usual
+    data = if_ctrl_value(1'b0, 32'd5, 32'd2);
+    write_ok(NSN_IF_CTRL_OFFSET, data);
+    if_ctrl_model = data;
+    write_if_limit(3, $urandom, 4'hF);
+    check_if_rw();
+    starts = start_pulses;
+    write_ok(NSN_CTRL_OFFSET, NSN_CTRL_START_MASK | NSN_CTRL_CFG_SRC_MASK);
+    repeat (2) @(negedge clk);
+    check(start_pulses == starts + 1 && reg_cfg_src, "start after in-field testing");
+
+    // The key-on manager ends in-field testing
+    want = if_ctrl_value(1'b1, 32'd0, 32'd1);
+    write_ok(NSN_IF_CTRL_OFFSET, want);
+    if_ctrl_model = want;
+    check_if_rw();
+    @(negedge clk);
+    if_active = 1'b1;
+    @(negedge clk);
+    if_disable = 1'b1;
+    @(negedge clk);
+    if_disable = 1'b0;
+    if_ctrl_model &= ~NSN_IF_CTRL_ENABLE_MASK;
+    check_if_rw();
+    @(negedge clk);
+    if_active = 1'b0;
+
+    // Enabled again after a disable while the key-on verdict still passes
+    write_ok(NSN_IF_CTRL_OFFSET, want);
+    if_ctrl_model = want;
+    check_if_rw();
+    write_ok(NSN_IF_CTRL_OFFSET, '0, 4'b0001);
+    if_ctrl_model &= ~NSN_IF_CTRL_ENABLE_MASK;
+    check_if_rw();
+
+    // ------------------------------------------------------------------------
     // Reset again restores every reset value
     // ------------------------------------------------------------------------
     @(negedge clk);
@@ -872,7 +1191,9 @@ module tb_nsn_acc;
     golden_model     = '0;
     golden_en_model  = 1'b0;
     irq_enable_model = '0;
+    reset_if_model();
     check_all_rw();
+    check_if_rw();
     read_expect(NSN_IRQ_STATUS_OFFSET, '0);
 
     repeat (4) @(negedge clk);

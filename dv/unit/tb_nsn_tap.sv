@@ -81,6 +81,7 @@ module tb_nsn_tap;
   logic                        pass;
   start_src_e                  source;
   logic                        in_system;
+  logic                        if_active;
   logic       [    MISR_W-1:0] sig;
   logic       [CKPT_IDX_W-1:0] buf_raddr;
   logic       [    MISR_W-1:0] buf_rdata;
@@ -141,7 +142,12 @@ module tb_nsn_tap;
       .i_ded_addr_vld  (1'b0),
       .i_ded_addr      ('0),
       .i_sec_event     (1'b0),
-      .i_ded_event     (1'b0)
+      .i_ded_event     (1'b0),
+      .o_if_cfg        (),
+      .o_if_clear      (),
+      .i_if_status     ('0),
+      .i_if_disable    (1'b0),
+      .i_if_active     (if_active)
   );
 
   // ==========================================================================
@@ -171,8 +177,9 @@ module tb_nsn_tap;
   // ==========================================================================
   // Key-on manager stand-in
   // ==========================================================================
-  // A run starts on a start pulse while idle, unless an abort comes with it,
-  // and ends with pass after RUN_CYCLES or with fail on an abort.
+  // A run starts on a start pulse while idle, unless an abort comes with it
+  // or an in-field session is active, and ends with pass after RUN_CYCLES or
+  // with fail on an abort.
   logic        sm_start;
   int unsigned run_left;
   int unsigned tap_starts;
@@ -189,7 +196,7 @@ module tb_nsn_tap;
       source    <= SRC_PWR_GOOD;
       run_left  <= 0;
     end else if (!busy) begin
-      if ((reg_start || sm_start || tap_start) && !reg_abort && !tap_abort) begin
+      if ((reg_start || sm_start || tap_start) && !reg_abort && !tap_abort && !if_active) begin
         busy      <= 1'b1;
         in_system <= 1'b1;
         done      <= 1'b0;
@@ -558,20 +565,21 @@ module tb_nsn_tap;
   int unsigned         mark;
 
   initial begin
-    errors   = 0;
-    rst_n    = 1'b0;
-    psel     = 1'b0;
-    penable  = 1'b0;
-    pwrite   = 1'b0;
-    paddr    = '0;
-    pwdata   = '0;
-    pstrb    = '0;
-    tck      = 1'b0;
-    trst_n   = 1'b1;
-    tms      = 1'b1;
-    tdi      = 1'b0;
-    sm_start = 1'b0;
-    sig      = {$urandom, $urandom};
+    errors    = 0;
+    rst_n     = 1'b0;
+    psel      = 1'b0;
+    penable   = 1'b0;
+    pwrite    = 1'b0;
+    paddr     = '0;
+    pwdata    = '0;
+    pstrb     = '0;
+    tck       = 1'b0;
+    trst_n    = 1'b1;
+    tms       = 1'b1;
+    tdi       = 1'b0;
+    sm_start  = 1'b0;
+    if_active = 1'b0;
+    sig       = {$urandom, $urandom};
     // A real falling edge, so that a two-state start also sees TRST*
     #1ns;
     trst_n = 1'b0;
@@ -761,6 +769,40 @@ module tb_nsn_tap;
     set_ir(IR_REG_ACCESS);
     jtag_idle(2);
     tap_write_ok(NSN_IRQ_ENABLE_OFFSET, 32'h0);
+
+    // ------------------------------------------------------------------------
+    // Lockout during an in-field session
+    // ------------------------------------------------------------------------
+    // if_active stands in for the session level of the key-on manager
+    @(negedge clk);
+    if_active = 1'b1;
+    tap_write(NSN_IRQ_ENABLE_OFFSET, 32'h4, result);
+    check(result.done && result.error && result.lockout, "REG_ACCESS refused in a session");
+    read_expect(NSN_IRQ_ENABLE_OFFSET, 32'h0, "refused write changed IRQ_ENABLE in a session");
+    set_ir(IR_ATE_CTRL);
+    jtag_idle(2);
+    // The refused start still reaches the key-on manager as a start event
+    mark = tap_starts;
+    ate_command(ATE_START, status);
+    check(status[ATE_DONE] && status[ATE_ERROR] && status[ATE_LOCKOUT],
+          "ATE start refused in a session");
+    wait_clk(4);
+    check(tap_starts == mark + 1, "refused TAP start not passed on");
+    mark  = tap_starts;
+    count = tap_aborts;
+    ate_command(ATE_ABORT, status);
+    check(status[ATE_DONE] && status[ATE_ERROR] && status[ATE_LOCKOUT],
+          "ATE abort refused in a session");
+    wait_clk(4);
+    check(tap_aborts == count && tap_starts == mark, "ATE abort in a session");
+    @(negedge clk);
+    if_active = 1'b0;
+    write_ok(NSN_IRQ_STATUS_OFFSET, NSN_IRQ_STATUS_LOCKOUT_MASK);
+    ate_poll(status);
+    check(status[ATE_DONE] && !status[ATE_ERROR] && !status[ATE_LOCKOUT],
+          "ATE_CTRL accepted after the session");
+    set_ir(IR_REG_ACCESS);
+    jtag_idle(2);
 
     // ------------------------------------------------------------------------
     // APB and TAP in the same cycle

@@ -5,9 +5,10 @@
 /*
  * Usage: test_regs_header SPEC.rst [--emit-sv FILE]
  *
- * The register map table (12.2), the configuration record table (10), the
- * state and reason tables (8.2, 8.3) and the watchdog defaults of the
- * parameter table (2) are parsed from the specification
+ * The register map table (12.2) with its reset values, the configuration
+ * record table (10), the state and reason tables (8.2, 8.3), the reason
+ * codes added by the in-field registers (14.6) and the watchdog defaults of
+ * the parameter table (2) are parsed from the specification
  * and compared both ways with the macros of nsn_regs.h. With --emit-sv the
  * header values are also written as SystemVerilog localparams, so the
  * register testbench addresses the RTL through this header.
@@ -57,6 +58,12 @@ struct cfg_ref {
   int         seen;
 };
 
+struct reset_ref {
+  const char   *reg;
+  unsigned long value;
+  int           seen;
+};
+
 struct code_ref {
   const char *name;
   unsigned    code;
@@ -67,6 +74,7 @@ struct code_ref {
 #define FLD(r, f)   { #r, #f, NSN_##r##_##f##_MASK, NSN_##r##_##f##_SHIFT, 0 }
 #define CFG(f)      { #f, NSN_CFG_##f##_WORD, NSN_CFG_##f##_WORDS, \
                       NSN_CFG_##f##_MASK, NSN_CFG_##f##_SHIFT, 0 }
+#define RST(r)      { #r, NSN_##r##_RESET, 0 }
 #define STATE(s)    { #s, NSN_STATE_##s, 0 }
 #define REASON(s)   { #s, NSN_REASON_##s, 0 }
 
@@ -77,6 +85,9 @@ static struct reg_ref regs[] = {
   REG(GOLDEN_EN),  REG(MISR_LO),    REG(MISR_HI),       REG(FIRST_FAIL),
   REG(CKPT_COUNT), REG(ECC_SEC_COUNT), REG(ECC_SEC_ADDR), REG(ECC_DED_ADDR),
   REG(PAT_DONE),   REG(CKPT_BUF),
+  REG(IF_CTRL),    REG(IF_PERIOD),  REG(IF_TOKEN_LIMIT), REG(IF_DRAIN_LIMIT),
+  REG(IF_MISS_LIMIT), REG(IF_SLICE_LIMIT), REG(IF_STATUS), REG(IF_SLICES),
+  REG(IF_SESSIONS), REG(IF_FIRST_FAIL), REG(IF_CLEAR),
 };
 
 static struct field_ref fields[] = {
@@ -94,6 +105,19 @@ static struct field_ref fields[] = {
   FLD(FIRST_FAIL, INDEX),    FLD(FIRST_FAIL, VALID),    FLD(CKPT_COUNT, COUNT),
   FLD(ECC_SEC_COUNT, COUNT), FLD(ECC_SEC_ADDR, ADDR),   FLD(ECC_SEC_ADDR, VALID),
   FLD(ECC_DED_ADDR, ADDR),   FLD(ECC_DED_ADDR, VALID),  FLD(PAT_DONE, COUNT),
+  FLD(IF_CTRL, ENABLE),      FLD(IF_CTRL, SLICE_LEN),   FLD(IF_CTRL, SAVE_DIV),
+  FLD(IF_MISS_LIMIT, COUNT),
+  FLD(IF_STATUS, ACTIVE),    FLD(IF_STATUS, IN_SLICE),  FLD(IF_STATUS, RESULT_VALID),
+  FLD(IF_STATUS, LAST_PASS), FLD(IF_STATUS, LAST_REASON), FLD(IF_STATUS, MISSES),
+  FLD(IF_STATUS, FAIL),      FLD(IF_STATUS, START_REFUSED),
+  FLD(IF_FIRST_FAIL, INDEX), FLD(IF_FIRST_FAIL, VALID),
+  FLD(IF_CLEAR, CLEAR),
+};
+
+/* Reset values of the map rows other than the watchdogs */
+static struct reset_ref resets[] = {
+  RST(IF_CTRL),        RST(IF_PERIOD),     RST(IF_TOKEN_LIMIT), RST(IF_DRAIN_LIMIT),
+  RST(IF_MISS_LIMIT),  RST(IF_SLICE_LIMIT),
 };
 
 static struct cfg_ref cfgs[] = {
@@ -113,7 +137,8 @@ static struct code_ref states[] = {
 static struct code_ref reasons[] = {
   REASON(NONE),       REASON(CKPT_FAIL),  REASON(FINAL_FAIL), REASON(DESC_DED),
   REASON(STREAM_DED), REASON(ABORT),      REASON(START_WDOG), REASON(RUN_WDOG),
-  REASON(NO_GOLDEN),  REASON(DESC_INVALID), REASON(RESET),
+  REASON(NO_GOLDEN),  REASON(DESC_INVALID), REASON(RESET),      REASON(CRC),
+  REASON(MISSED),     REASON(SLICE_WDOG),
 };
 
 #define COUNT_OF(a) (sizeof(a) / sizeof((a)[0]))
@@ -483,6 +508,91 @@ static void check_wdog_reset(const char *reg, const char *text, unsigned long he
   }
 }
 
+static struct reset_ref *find_reset(const char *reg)
+{
+  for (size_t i = 0; i < COUNT_OF(resets); i++) {
+    if (strcmp(resets[i].reg, reg) == 0) {
+      return &resets[i];
+    }
+  }
+  return NULL;
+}
+
+/*
+ * "reset V" in a map row, V being 32'hX, 32'dN, a plain decimal or a
+ * parameter of section 2. Returns 0 when the row gives no reset value.
+ */
+static int parse_reset(const char *reg, const char *text, unsigned long *value)
+{
+  const char *at = text;
+
+  while ((at = strstr(at, "reset ")) != NULL) {
+    const char *v = at + 6;
+    if (at != text && at[-1] != ' ') {
+      at = v;
+      continue;
+    }
+    if (strncmp(v, "32'h", 4) == 0 || strncmp(v, "32'd", 4) == 0) {
+      int           hex = (v[3] == 'h');
+      int           digits = 0;
+      unsigned long parsed = 0;
+      for (v += 4; isxdigit((unsigned char)*v) || *v == '_'; v++) {
+        if (*v == '_') {
+          continue;
+        }
+        if (!hex && !isdigit((unsigned char)*v)) {
+          break;
+        }
+        parsed = parsed * (hex ? 16u : 10u)
+                 + (unsigned long)(isdigit((unsigned char)*v) ? *v - '0'
+                                                              : toupper((unsigned char)*v) - 'A' + 10);
+        digits++;
+      }
+      if (digits == 0 || parsed > 0xFFFFFFFFul) {
+        fail("%s row: reset value not read from '%s'", reg, text);
+        return 0;
+      }
+      *value = parsed;
+      return 1;
+    }
+    if (isdigit((unsigned char)*v)) {
+      *value = strtoul(v, NULL, 10);
+      return 1;
+    }
+    if (isupper((unsigned char)*v)) {
+      char parameter[64];
+      if (sscanf(v, "%63[A-Z0-9_]", parameter) != 1 || !parameter_default(parameter, value)) {
+        fail("%s row: reset %s has no default in the parameter table", reg, v);
+        return 0;
+      }
+      return 1;
+    }
+    at = v;
+  }
+  return 0;
+}
+
+static void check_reset(const char *reg, const char *text)
+{
+  unsigned long     value;
+  struct reset_ref *reset = find_reset(reg);
+
+  if (!parse_reset(reg, text, &value)) {
+    if (reset != NULL) {
+      fail("%s has a reset macro, the map gives no reset value", reg);
+    }
+    return;
+  }
+  if (reset == NULL) {
+    fail("%s reset %lu has no header macro", reg, value);
+    return;
+  }
+  reset->seen = 1;
+  if (reset->value != value) {
+    fail("%s reset 0x%08lx, header 0x%08lx", reg, value, reset->value);
+  }
+}
+
 static void check_register_map(void)
 {
   struct table *table = calloc(1, sizeof *table);
@@ -602,6 +712,7 @@ static void check_register_map(void)
     }
 
     check_reg_fields(name, text);
+    check_reset(name, text);
   }
 
   for (size_t i = 0; i < COUNT_OF(regs); i++) {
@@ -612,6 +723,11 @@ static void check_register_map(void)
   for (size_t i = 0; i < COUNT_OF(fields); i++) {
     if (!fields[i].seen) {
       fail("header field %s.%s is not in the map", fields[i].reg, fields[i].field);
+    }
+  }
+  for (size_t i = 0; i < COUNT_OF(resets); i++) {
+    if (!resets[i].seen) {
+      fail("header reset of %s is not in the map", resets[i].reg);
     }
   }
   free(table);
@@ -744,6 +860,73 @@ static void check_codes(const char *title, struct code_ref *codes, size_t count)
   free(table);
 }
 
+/*
+ * Codes added to the verdict table by the in-field registers, given in
+ * section 14.6 as "(section 8.3, with 11 CRC, 12 MISSED and 13 SLICE_WDOG
+ * added)". The sentence may run over a few lines.
+ */
+static void check_added_reasons(const char *title)
+{
+  int         section = find_section(title);
+  char        text[MAX_TEXT] = "";
+  const char *list;
+  const char *end;
+  char        copy[MAX_TEXT];
+  int         added = 0;
+
+  for (int i = section; i >= 0 && i < line_count; i++) {
+    if (i + 1 < line_count && lines[i][0] != '\0' && lines[i + 1][0] == '-'
+        && strspn(lines[i + 1], "-") == strlen(lines[i + 1])) {
+      break;
+    }
+    if (strstr(lines[i], "(section 8.3") != NULL) {
+      for (int k = i; k < i + 3 && k < line_count; k++) {
+        append(text, lines[k]);
+      }
+      break;
+    }
+  }
+  list = strstr(text, "(section 8.3, with ");
+  end = (list != NULL) ? strstr(list, " added)") : NULL;
+  if (list == NULL || end == NULL) {
+    fail("added reason codes not found in '%s'", title);
+    return;
+  }
+  list += strlen("(section 8.3, with ");
+  snprintf(copy, sizeof copy, "%.*s", (int)(end - list), list);
+
+  for (char *token = strtok(copy, " ,"); token != NULL; token = strtok(NULL, " ,")) {
+    unsigned code;
+    char    *name;
+    int      matched = 0;
+
+    if (strcmp(token, "and") == 0) {
+      continue;
+    }
+    name = strtok(NULL, " ,");
+    if (sscanf(token, "%u", &code) != 1 || name == NULL || !is_upper_name(name)) {
+      fail("added reason list of '%s' not read at '%s'", title, token);
+      return;
+    }
+    for (size_t h = 0; h < COUNT_OF(reasons); h++) {
+      if (strcmp(reasons[h].name, name) == 0) {
+        matched = 1;
+        reasons[h].seen = 1;
+        if (reasons[h].code != code) {
+          fail("%s reason %s is %u, header %u", title, name, code, reasons[h].code);
+        }
+      }
+    }
+    if (!matched) {
+      fail("%s reason %s has no header macro", title, name);
+    }
+    added++;
+  }
+  if (added == 0) {
+    fail("no added reason codes in '%s'", title);
+  }
+}
+
 /* ==========================================================================
  * SystemVerilog view of the header
  * ========================================================================== */
@@ -785,6 +968,14 @@ static int emit_sv(const char *path)
           (unsigned long)NSN_START_WDOG_RESET);
   fprintf(file, "localparam logic [31:0] NSN_RUN_WDOG_RESET = 32'd%lu;\n",
           (unsigned long)NSN_RUN_WDOG_RESET);
+  for (size_t i = 0; i < COUNT_OF(resets); i++) {
+    fprintf(file, "localparam logic [31:0] NSN_%s_RESET = 32'h%08lx;\n", resets[i].reg,
+            resets[i].value);
+  }
+  for (size_t i = 0; i < COUNT_OF(reasons); i++) {
+    fprintf(file, "localparam int unsigned NSN_REASON_%s = %u;\n", reasons[i].name,
+            reasons[i].code);
+  }
   fprintf(file, "localparam logic [31:0] NSN_MARKER_VALUE = 32'h%08x;\n", NSN_MARKER_VALUE);
   fprintf(file, "localparam int unsigned NSN_CKPT_BUF_ENTRIES = %u;\n", NSN_CKPT_BUF_ENTRIES);
   fprintf(file, "localparam logic [11:0] NSN_CKPT_BUF_HI_DELTA = 12'h%03x;\n",
@@ -814,6 +1005,7 @@ int main(int argc, char **argv)
   check_register_map();
   check_cfg_record();
   check_codes("8.2 Sequence", states, COUNT_OF(states));
+  check_added_reasons("14.6 Registers");
   check_codes("8.3 Verdict", reasons, COUNT_OF(reasons));
 
   if (failures != 0) {
