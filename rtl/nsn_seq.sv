@@ -16,6 +16,19 @@ module nsn_seq
     input  logic                   i_start,         // pulse
     input  logic                   i_abort,         // pulse or level
     input  div_e                   i_div,           // effective divide (soft start)
+    input  logic                   i_if_mode,       // level, in-field session
+    input  logic [    SLICE_W-1:0] i_slice_len,     // checkpoint intervals per slice, 0 as 1
+    input  div_e                   i_save_div,      // save and restore divide, code 3 as DIV_2
+    input  logic                   i_resume,        // pulse, next slice from suspension
+    input  logic                   i_cut,           // level, restore after the current capture
+    output logic                   o_save_started,  // level, first save pulse issued
+    output logic                   o_save_shift,    // level, save or restore shift
+    output logic                   o_sample_save,   // with o_sample, to the save buffer
+    output logic                   o_restore_start, // pulse, restore word 0 is read
+    output logic                   o_restore_load,  // pulse, restore register takes a word
+    output logic                   o_restore_sel,   // level, chain inputs from restore
+    output logic                   o_slice_done,    // pulse, restore and compares done
+    output logic                   o_suspended,     // level, between slices
     output logic                   o_shift_edge,    // pulse per shift edge
     output logic                   o_done,          // pulse, run finished or aborted
     output logic                   o_aborted,       // with o_done
@@ -63,15 +76,17 @@ module nsn_seq
   localparam int unsigned INIT_W = 4;
   localparam int unsigned PEND_W = 2;
 
-  typedef enum logic [2:0] {
-    ST_IDLE  = 3'd0,
-    ST_SEED  = 3'd1,
-    ST_WIN   = 3'd2,
-    ST_PREP  = 3'd3,
-    ST_LOAD  = 3'd4,
-    ST_SHIFT = 3'd5,
-    ST_FINAL = 3'd6,
-    ST_STOP  = 3'd7
+  typedef enum logic [3:0] {
+    ST_IDLE    = 4'd0,
+    ST_SEED    = 4'd1,
+    ST_WIN     = 4'd2,
+    ST_PREP    = 4'd3,
+    ST_LOAD    = 4'd4,
+    ST_SHIFT   = 4'd5,
+    ST_FINAL   = 4'd6,
+    ST_STOP    = 4'd7,
+    ST_RESTORE = 4'd8,
+    ST_SUSPEND = 4'd9
   } state_e;
 
   // Last position of a shift period, N - 1
@@ -87,14 +102,16 @@ module nsn_seq
   // Derived settings
   // ==========================================================================
   logic [ LEN_W-1:0] edge_last;
-  logic [INIT_W-1:0] init_total;
-  logic              comp;
+  logic [ INIT_W-1:0] init_total;
+  logic               comp;
+  logic [SLICE_W-1:0] slice_last;
 
   // With the mask code, one init advance is taken as two so that the
   // code word is never the only word in the ring at the load advance.
   always_comb begin
     edge_last  = i_cfg.shift_len - LEN_W'(1);
     comp       = i_cfg.comp_mode;
+    slice_last = (i_slice_len == '0) ? '0 : i_slice_len - SLICE_W'(1);
     init_total = INIT_W'(i_cfg.comp_init_adv);
     if (i_cfg.comp_init_adv == '0) begin
       init_total = INIT_W'(8);
@@ -134,6 +151,23 @@ module nsn_seq
   logic                     final_seen_nxt;
   logic                     se_hold_r;
   logic                     se_hold_nxt;
+
+  // In-field slice
+  logic                     save_r;
+  logic                     save_nxt;
+  logic                     resume_r;
+  logic                     resume_nxt;
+  logic                     restore_r;
+  logic                     restore_nxt;
+  logic                     restore_due_r;
+  logic                     restore_due_nxt;
+  logic                     restore_armed_r;
+  logic                     restore_armed_nxt;
+  logic                     win_age_r;
+  logic                     cut_r;
+  logic                     cut_nxt;
+  logic   [    SLICE_W-1:0] slice_ckpt_r;
+  logic   [    SLICE_W-1:0] slice_ckpt_nxt;
 
   // Registered outputs
   logic                     adv_r;
@@ -181,6 +215,20 @@ module nsn_seq
   logic                     aborted_nxt;
   logic   [      PAT_W-1:0] pat_done_r;
   logic   [      PAT_W-1:0] pat_done_nxt;
+  logic                     save_started_r;
+  logic                     save_shift_r;
+  logic                     save_shift_nxt;
+  logic                     sample_save_r;
+  logic                     sample_save_nxt;
+  logic                     restore_start_r;
+  logic                     restore_start_nxt;
+  logic                     restore_load_r;
+  logic                     restore_load_nxt;
+  logic                     restore_sel_r;
+  logic                     restore_sel_nxt;
+  logic                     slice_done_r;
+  logic                     slice_done_nxt;
+  logic                     suspended_r;
 
   // ==========================================================================
   // Conditions
@@ -198,10 +246,20 @@ module nsn_seq
   logic                     mask_ok;
   logic                     load_ok;
   logic                     stop_now;
+  logic                     abort_in;
+  logic                     restore_ok;
+  div_e                     shift_div;
 
-  // No shift pulse and no capture pulse start once an abort is seen.
-  assign stop_now = i_abort | abort_r;
+  // No shift pulse and no capture pulse start once an abort is seen. From
+  // the first save pulse of a slice on the abort is ignored, because the
+  // save must complete and the restore must run; an abort that the key-on
+  // manager raised in the cycle of that pulse is therefore not taken.
+  assign abort_in = i_abort & ~(i_if_mode & save_started_r);
+  assign stop_now = abort_in | abort_r;
   assign shift_go = shift_en_r & ~stop_now;
+
+  // Save and restore shifts run at the save divide
+  assign shift_div = (save_r || restore_r) ? i_save_div : i_div;
 
   always_comb begin
     pos_wrap   = (pos_r == pos_last_r);
@@ -224,9 +282,15 @@ module nsn_seq
     // the swap before the load advance can only apply a record already held.
     mask_ok    = i_mask_pending || (i_mask_taken >= i_cfg.mask_count);
 
-    early_stop = i_cfg.early_stop && i_ckpt_fail && (ckpt_pend_r == '0);
-    load_ok    = cap_ready && (ckpt_pend_r == '0) && seed_ok && grid_ok
-                 && (mask_ok || !cap_win_r);
+    // A slice always runs to its restore, so no early stop in-field
+    early_stop = i_cfg.early_stop && i_ckpt_fail && (ckpt_pend_r == '0) && !i_if_mode;
+
+    // In-field: the shift after this window is a restore once the flag has
+    // settled, and then only after its read request went out
+    restore_ok = !i_if_mode || save_r || (win_age_r && (!restore_due_r || restore_armed_r));
+
+    load_ok    = cap_ready && (ckpt_pend_r == '0) && (seed_ok || resume_r) && grid_ok
+                 && (mask_ok || !cap_win_r) && restore_ok;
   end
 
   // ==========================================================================
@@ -237,16 +301,33 @@ module nsn_seq
     phase_nxt        = phase_r;
     edge_nxt         = edge_r;
     pos_nxt          = pos_wrap ? '0 : pos_r + POS_W'(1);
-    pos_last_nxt     = pos_wrap ? period_last(i_div) : pos_last_r;
+    pos_last_nxt     = pos_wrap ? period_last(shift_div) : pos_last_r;
     ckpt_phase_nxt   = ckpt_phase_r;
     ckpt_pend_nxt    = ckpt_pend_r - PEND_W'(i_ckpt_done);
     reseed_used_nxt  = reseed_used_r;
     init_left_nxt    = init_left_r;
     cap_seen_nxt     = cap_seen_r | i_cap_done;
     cap_win_nxt      = cap_win_r;
-    abort_nxt        = abort_r | i_abort;
+    abort_nxt        = abort_r | abort_in;
     final_seen_nxt   = final_seen_r | i_final_done;
     se_hold_nxt      = se_hold_r;
+
+    save_nxt          = save_r;
+    resume_nxt        = resume_r;
+    restore_nxt       = restore_r;
+    restore_armed_nxt = 1'b0;
+    cut_nxt           = cut_r | (i_cut & i_if_mode);
+    slice_ckpt_nxt    = slice_ckpt_r;
+    save_shift_nxt    = save_shift_r;
+    sample_save_nxt   = 1'b0;
+    restore_start_nxt = 1'b0;
+    restore_load_nxt  = 1'b0;
+    restore_sel_nxt   = restore_sel_r;
+    slice_done_nxt    = 1'b0;
+
+    // Slice end known from the registers of this window
+    restore_due_nxt   = (state_r == ST_WIN) && i_if_mode && !save_r
+                        && (last_phase || cut_r || (ckpt_phase && (slice_ckpt_r >= slice_last)));
 
     adv_nxt          = 1'b0;
     init_adv_nxt     = 1'b0;
@@ -286,6 +367,8 @@ module nsn_seq
           unload_pat_nxt  = '0;
           pat_idx_nxt     = '0;
           pat_done_nxt    = '0;
+          // In-field: the first shift of the session is the save
+          save_nxt        = i_if_mode;
         end
       end
 
@@ -339,15 +422,22 @@ module nsn_seq
           pat_done_nxt = pat_done_r + PAT_W'(1);
         end
 
+        // Restore read request, two cycles or more ahead of the first load
+        if (restore_due_r && win_age_r && !restore_armed_r) begin
+          restore_start_nxt = 1'b1;
+        end
+        restore_armed_nxt = restore_armed_r || restore_start_nxt;
+
         if (cap_ready && (abort_r || early_stop)) begin
           state_nxt = ST_STOP;
         end else if (load_ok) begin
           state_nxt       = ST_PREP;
-          reseed_nxt      = reseed_hit;
-          reseed_used_nxt = reseed_used_r + CNT16_W'(reseed_hit);
+          reseed_nxt      = reseed_hit && !resume_r;
+          reseed_used_nxt = reseed_used_r + CNT16_W'(reseed_hit && !resume_r);
           strobe_nxt      = comp;
           mask_swap_nxt   = cap_win_r;
           unload_pat_nxt  = phase_r - PAT_W'(1);
+          restore_nxt     = restore_due_r && i_if_mode && !save_r;
         end
       end
 
@@ -360,10 +450,15 @@ module nsn_seq
           aborted_nxt = 1'b1;
         end else begin
           state_nxt    = ST_LOAD;
-          adv_nxt      = 1'b1;
-          pat_load_nxt = 1'b1;
+          adv_nxt      = !resume_r;
+          pat_load_nxt = !resume_r;
           pat_idx_nxt  = phase_r;
           se_hold_nxt  = 1'b0;
+          // In-field: the restore takes its first word with the load advance,
+          // the save after a resume has its load advance behind it
+          restore_load_nxt = restore_r;
+          restore_sel_nxt  = restore_r;
+          save_shift_nxt   = save_r || restore_r;
           // Compression at N > 2 leaves idle cycles before the first pulse
           shift_en_nxt = !comp || (pos_last_r == POS_W'(1));
           code_lo_nxt  = last_stim && (edge_last == '0);
@@ -378,14 +473,15 @@ module nsn_seq
           done_nxt    = 1'b1;
           aborted_nxt = 1'b1;
         end else begin
-          state_nxt = ST_SHIFT;
-          edge_nxt  = '0;
+          state_nxt  = ST_SHIFT;
+          edge_nxt   = '0;
+          resume_nxt = 1'b0;
           // Compression keeps the slot grid of the window
           if (comp) begin
             strobe_nxt = pos_wrap && !(last_phase && (edge_last == '0));
           end else begin
             pos_nxt      = '0;
-            pos_last_nxt = period_last(i_div);
+            pos_last_nxt = period_last(shift_div);
           end
         end
       end
@@ -401,11 +497,18 @@ module nsn_seq
           if (pos_r == '0) begin
             edge_nxt         = edge_r + LEN_W'(1);
             sample_nxt       = 1'b1;
-            sample_valid_nxt = (phase_r != '0);
+            sample_valid_nxt = (phase_r != '0) && !save_r;
+            sample_save_nxt  = save_r;
             if (edge_r == edge_last) begin
-              sample_ckpt_nxt  = ckpt_phase;
-              sample_final_nxt = last_phase;
-              if (last_phase) begin
+              sample_ckpt_nxt  = ckpt_phase && !save_r;
+              sample_final_nxt = last_phase && !save_r;
+              save_nxt         = 1'b0;
+              restore_nxt      = 1'b0;
+              save_shift_nxt   = 1'b0;
+              restore_sel_nxt  = 1'b0;
+              if (restore_r) begin
+                state_nxt = ST_RESTORE;
+              end else if (last_phase) begin
                 state_nxt = ST_FINAL;
               end else begin
                 state_nxt = ST_WIN;
@@ -422,6 +525,8 @@ module nsn_seq
                 code_hi_nxt = comp && i_cfg.comp_mask_en;
                 init_left_nxt = comp ? init_total - INIT_W'(1) : '0;
               end
+            end else if (restore_r) begin
+              restore_load_nxt = 1'b1;
             end else begin
               adv_nxt     = 1'b1;
               code_lo_nxt = last_stim && (edge_r == edge_last - LEN_W'(1));
@@ -458,6 +563,40 @@ module nsn_seq
         aborted_nxt = abort_r;
       end
 
+      // ----------------------------------------------------------------------
+      // Restore shifted, the compares of the slice finish
+      ST_RESTORE: begin
+        if ((ckpt_pend_r == '0) && (final_seen_r || !last_phase)) begin
+          slice_done_nxt = 1'b1;
+          if (last_phase) begin
+            state_nxt = ST_IDLE;
+            done_nxt  = 1'b1;
+          end else begin
+            state_nxt = ST_SUSPEND;
+          end
+        end
+      end
+
+      // ----------------------------------------------------------------------
+      // Between slices: every register holds until the next slice
+      ST_SUSPEND: begin
+        if (abort_r) begin
+          state_nxt   = ST_IDLE;
+          done_nxt    = 1'b1;
+          aborted_nxt = 1'b1;
+        end else if (i_resume) begin
+          // Settle-only window, then the save shift of this phase
+          state_nxt      = ST_WIN;
+          cap_start_nxt  = 1'b1;
+          cap_win_nxt    = 1'b0;
+          cap_seen_nxt   = '0;
+          save_nxt       = 1'b1;
+          resume_nxt     = 1'b1;
+          slice_ckpt_nxt = '0;
+          cut_nxt        = 1'b0;
+        end
+      end
+
       default: begin
         state_nxt = ST_IDLE;
       end
@@ -467,6 +606,15 @@ module nsn_seq
       ckpt_pend_nxt = ckpt_pend_nxt + PEND_W'(1);
     end
 
+    // Checkpoints of this slice
+    if (sample_ckpt_nxt && i_if_mode) begin
+      slice_ckpt_nxt = slice_ckpt_r + SLICE_W'(1);
+    end
+    if (i_start) begin
+      slice_ckpt_nxt = '0;
+      cut_nxt        = 1'b0;
+    end
+
     // Run accepted: return to idle and clear the results of the last run.
     // A run cut by the key-on manager can leave the sequencer in a window
     // whose test mode has gone, so the state is cleared here as well.
@@ -474,11 +622,21 @@ module nsn_seq
       state_nxt    = ST_IDLE;
       abort_nxt    = 1'b0;
       pat_done_nxt = '0;
+      cut_nxt      = 1'b0;
     end
 
     // Scan enable is held only while a compression window waits for its load
     if ((state_nxt != ST_WIN) && (state_nxt != ST_PREP)) begin
       se_hold_nxt = 1'b0;
+    end
+
+    // No slice state survives the end of a run
+    if (state_nxt == ST_IDLE) begin
+      save_nxt        = 1'b0;
+      resume_nxt      = 1'b0;
+      restore_nxt     = 1'b0;
+      save_shift_nxt  = 1'b0;
+      restore_sel_nxt = 1'b0;
     end
   end
 
@@ -498,6 +656,22 @@ module nsn_seq
       abort_r        <= 1'b0;
       final_seen_r   <= 1'b0;
       se_hold_r      <= 1'b0;
+      save_r          <= 1'b0;
+      resume_r        <= 1'b0;
+      restore_r       <= 1'b0;
+      restore_due_r   <= 1'b0;
+      restore_armed_r <= 1'b0;
+      win_age_r       <= 1'b0;
+      cut_r           <= 1'b0;
+      slice_ckpt_r    <= '0;
+      save_started_r  <= 1'b0;
+      save_shift_r    <= 1'b0;
+      sample_save_r   <= 1'b0;
+      restore_start_r <= 1'b0;
+      restore_load_r  <= 1'b0;
+      restore_sel_r   <= 1'b0;
+      slice_done_r    <= 1'b0;
+      suspended_r     <= 1'b0;
       adv_r          <= 1'b0;
       init_adv_r     <= 1'b0;
       reseed_r       <= 1'b0;
@@ -536,6 +710,24 @@ module nsn_seq
       abort_r        <= abort_nxt;
       final_seen_r   <= final_seen_nxt;
       se_hold_r      <= se_hold_nxt;
+      save_r          <= save_nxt;
+      resume_r        <= resume_nxt;
+      restore_r       <= restore_nxt;
+      restore_due_r   <= restore_due_nxt;
+      restore_armed_r <= restore_armed_nxt;
+      win_age_r       <= (state_r == ST_WIN);
+      cut_r           <= cut_nxt;
+      slice_ckpt_r    <= slice_ckpt_nxt;
+      // Point of no return: the first save pulse issued
+      save_started_r  <= !(i_clear || i_start || i_resume)
+                         && (save_started_r || (shift_go && save_r));
+      save_shift_r    <= save_shift_nxt;
+      sample_save_r   <= sample_save_nxt;
+      restore_start_r <= restore_start_nxt;
+      restore_load_r  <= restore_load_nxt;
+      restore_sel_r   <= restore_sel_nxt;
+      slice_done_r    <= slice_done_nxt;
+      suspended_r     <= (state_nxt == ST_SUSPEND);
       adv_r          <= adv_nxt;
       init_adv_r     <= init_adv_nxt;
       reseed_r       <= reseed_nxt;
@@ -590,6 +782,14 @@ module nsn_seq
   assign o_pat_load      = pat_load_r;
   assign o_pat_idx       = pat_idx_r;
   assign o_tester_strobe = strobe_r;
+  assign o_save_started  = save_started_r;
+  assign o_save_shift    = save_shift_r;
+  assign o_sample_save   = sample_save_r;
+  assign o_restore_start = restore_start_r;
+  assign o_restore_load  = restore_load_r;
+  assign o_restore_sel   = restore_sel_r;
+  assign o_slice_done    = slice_done_r;
+  assign o_suspended     = suspended_r;
 
   // ==========================================================================
   // Assertions
@@ -623,7 +823,8 @@ module nsn_seq
       end else if (o_adv) begin
         adv_count_r <= adv_count_r + 1'b1;
       end
-      if (o_pat_load) begin
+      // A resumed save counts from its own first edge
+      if (o_pat_load || i_resume) begin
         edge_count_r <= '0;
       end else if (o_shift_edge) begin
         edge_count_r <= edge_count_r + 1'b1;
@@ -646,7 +847,7 @@ module nsn_seq
     if (!i_rst_n) begin
       swap_armed_r <= 1'b0;
     end else begin
-      if (i_start || (o_sample && !o_adv)) begin
+      if (i_start || (o_sample && !o_adv && !o_restore_sel)) begin
         swap_armed_r <= 1'b0;
       end else if (o_mask_swap) begin
         swap_armed_r <= 1'b1;
@@ -733,25 +934,72 @@ module nsn_seq
     end
   end
 
+  // In-field observers
+  logic             restore_sample_r;
+  logic             restore_sel_q_r;
+  logic             restore_open_r;
+  logic [  LEN_W:0] restore_loads_r;
+  logic [      1:0] start_age_r;
+  logic             slice_restored_r;
+
+  always_ff @(posedge i_clk) begin
+    restore_sel_q_r <= o_restore_sel;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restore_sample_r <= 1'b0;
+      restore_open_r   <= 1'b0;
+      restore_loads_r  <= '0;
+      start_age_r      <= '0;
+      slice_restored_r <= 1'b0;
+    end else begin
+      restore_sample_r <= (state_r == ST_SHIFT) && (pos_r == '0) && restore_r && !abort_r;
+      if (o_restore_start) begin
+        restore_open_r  <= 1'b1;
+        restore_loads_r <= '0;
+        start_age_r     <= 2'd1;
+      end else begin
+        if (o_slice_done || (state_r == ST_IDLE)) begin
+          restore_open_r <= 1'b0;
+        end
+        if (o_restore_load) begin
+          restore_loads_r <= restore_loads_r + 1'b1;
+        end
+        if (start_age_r != '1) begin
+          start_age_r <= start_age_r + 1'b1;
+        end
+      end
+      if (i_start || i_resume || i_clear) begin
+        slice_restored_r <= 1'b0;
+      end else if (restore_sample_r && !o_restore_sel) begin
+        slice_restored_r <= 1'b1;
+      end
+    end
+  end
+
   // N = 2, pre_settle 2, gap 1, post_settle 2, double pulses, LBIST
   assign default_timing = !comp && (i_div == DIV_2) && (i_cfg.pre_settle == 4'd2)
                           && (i_cfg.gap == 4'd1) && (i_cfg.post_settle == 4'd2)
                           && (i_cfg.pulse_mode == {NUM_DOMAINS{PULSE_DOUBLE}});
 
-  // Exactly L stimulus advances and L shift edges per pattern
+  // Exactly L stimulus advances and L shift edges per pattern. A restore
+  // steps the ring only at its load advance, and the save after the resume
+  // completes the L advances of that pattern.
   a_adv_per_pattern :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_sample && !o_adv |-> adv_count_r == (LEN_W + 1)'(i_cfg.shift_len));
+    o_sample && !o_adv && !o_restore_sel && !restore_sample_r
+    |-> adv_count_r == (LEN_W + 1)'(i_cfg.shift_len));
 
   a_edges_per_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_sample && !o_adv |-> edge_count_r == (LEN_W + 1)'(i_cfg.shift_len));
+    o_sample && !o_adv && !o_restore_sel |-> edge_count_r == (LEN_W + 1)'(i_cfg.shift_len));
 
-  // Window of the default timing within 9N
+  // Window of the default timing within 9N, not counting a suspension
   a_window_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_shift_edge && (edge_count_r == '0) && (phase_r != '0) && default_timing && !stall_r
-    |-> gap_cycles_r + 1'b1 <= GAP_W'(18));
+    && !save_r |-> gap_cycles_r + 1'b1 <= GAP_W'(18));
 
   // Ring controls never meet
   a_adv_reseed :
@@ -876,6 +1124,95 @@ module nsn_seq
   a_sample_flags :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_sample_valid || o_sample_ckpt || o_sample_final) |-> o_sample);
+
+  // In-field: LBIST only
+  a_if_lbist :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_if_mode && (state_r != ST_IDLE) |-> !comp);
+
+  // Save samples go to the save buffer only
+  a_save_sample :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_sample_save |-> o_sample && !o_sample_valid && !o_sample_ckpt && !o_sample_final && i_if_mode);
+
+  // Save and restore edges at the save divide
+  a_save_period :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_shift_edge && (save_r || restore_r) && (edge_count_r != '0)
+    |-> gap_cycles_r + 1'b1 == GAP_W'(period_last(i_save_div)) + GAP_W'(1));
+
+  a_save_shift_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_shift_edge |-> o_save_shift == (save_r || restore_r));
+
+  // Point of no return from the first save pulse, and no abort after it
+  a_save_started_rise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !o_save_started ##1 o_save_started |-> $past(shift_go && save_r));
+
+  a_no_abort_after_return :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_if_mode && o_save_started && !abort_r |-> !o_cap_abort);
+
+  // The resumed save has its load advance and reseed behind it
+  a_resume_no_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    resume_r |-> !o_adv && !o_pat_load && !o_reseed && !o_mask_swap);
+
+  // Restore: no ring step but the load advance, its own select, L loads
+  a_restore_no_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_restore_sel && !o_pat_load |-> !o_adv && !o_init_adv);
+
+  a_restore_sel_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_restore_sel |-> restore_r);
+
+  a_restore_sel_edges :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_shift_edge |-> o_restore_sel == restore_r);
+
+  a_restore_sel_steady :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_restore_sel != restore_sel_q_r |-> !o_shift_edge);
+
+  a_restore_start_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_restore_start |-> !restore_open_r);
+
+  a_restore_load_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_restore_load |-> restore_open_r && o_restore_sel && !o_restore_start);
+
+  a_restore_start_lead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_restore_load && (restore_loads_r == '0) |-> start_age_r >= 2'd2);
+
+  a_restore_loads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_sample && restore_sample_r && !o_restore_sel
+    |-> restore_loads_r == (LEN_W + 1)'(i_cfg.shift_len));
+
+  // Slice end only after the restore and the compares of the slice
+  a_slice_done_compares :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_slice_done |-> slice_restored_r && (ckpt_pend_r == '0) && (final_seen_r || !last_phase));
+
+  a_slice_done_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slice_done |=> !o_slice_done);
+
+  a_final_slice_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_if_mode && o_done && !o_aborted |-> o_slice_done);
+
+  // Suspended: everything held
+  a_suspend_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == ST_SUSPEND |-> o_suspended && (o_shift_en == '0) && !o_adv && !o_sample
+    && !o_cap_start && !o_reseed && !o_pat_load && !o_restore_load && !o_restore_sel
+    && !o_save_shift);
+
+  a_suspended_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_suspended |-> state_r == ST_SUSPEND);
 `endif
 
 endmodule

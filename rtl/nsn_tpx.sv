@@ -12,6 +12,7 @@ module nsn_tpx
     input  cfg_t                    i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                    i_test_mode,
+    input  logic                    i_hold,       // in-field session, held between slices
     input  logic                    i_pat_load,
     input  logic [       PAT_W-1:0] i_pat_idx,
     // Bits 23:0 of the ring feed the random outputs
@@ -56,7 +57,7 @@ module nsn_tpx
       xb_rnd_r <= '0;
       tp_en_r  <= '0;
       tp_rnd_r <= '0;
-    end else if (!i_test_mode) begin
+    end else if (!i_test_mode && !i_hold) begin
       xb_rnd_r <= '0;
       tp_en_r  <= '0;
       tp_rnd_r <= '0;
@@ -71,7 +72,9 @@ module nsn_tpx
 
   // Test mode passes straight from the key-on manager's register, so it
   // falls in the same cycle as the partition reset rises; the held values
-  // are gated with it to be zero outside test mode from that cycle on.
+  // are gated with it to be zero outside test mode from that cycle on. An
+  // in-field session keeps them between slices, because the load advance of
+  // a slice's first pattern comes before the suspension.
   assign o_test_mode = i_test_mode;
   assign o_xb_sel    = i_test_mode ? i_cfg.xb_sel : '0;
   assign o_xb_rnd    = i_test_mode ? xb_rnd_r : '0;
@@ -85,6 +88,7 @@ module nsn_tpx
   localparam int unsigned HELD_W = TP_GROUPS + XB_RND_W + TP_RND_W;
 
   logic              load_q_r;
+  logic              test_q_r;
   logic [HELD_W-1:0] held_q_r;
   logic [HELD_W-1:0] held;
 
@@ -92,6 +96,7 @@ module nsn_tpx
 
   always_ff @(posedge i_clk) begin
     load_q_r <= i_pat_load;
+    test_q_r <= o_test_mode;
     held_q_r <= held;
   end
 
@@ -101,7 +106,12 @@ module nsn_tpx
 
   a_change_at_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_test_mode && !load_q_r |-> held == held_q_r);
+    o_test_mode && test_q_r && !load_q_r |-> held == held_q_r);
+
+  // A key-on run starts from cleared values
+  a_clear_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_test_mode && !test_q_r && !i_hold |-> held == '0);
 
   a_enable_in_groups :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -94,6 +94,25 @@ module tb_nsn_seq;
   logic [NUM_DOMAINS-1:0] occ_scan_en;
   logic                   scan_en_hold;
   logic [NUM_DOMAINS-1:0] cut_clk;
+  logic                   if_mode;
+  logic [    SLICE_W-1:0] slice_len;
+  div_e                   save_div;
+  logic                   resume;
+  logic                   cut;
+  logic                   save_started;
+  logic                   save_shift;
+  logic                   sample_save;
+  logic                   restore_start;
+  logic                   restore_load;
+  logic                   restore_sel;
+  logic                   slice_done;
+  logic                   suspended;
+  logic                   clk_stop;
+  logic                   se_off;
+  logic                   session;  // in-field session open, streams kept
+  logic                   run_active;
+
+  assign run_active = run | session;
 
   nsn_seq u_seq (
       .i_clk          (clk),
@@ -135,7 +154,20 @@ module tb_nsn_seq;
       .o_scan_en_hold (scan_en_hold),
       .o_pat_load     (pat_load),
       .o_pat_idx      (pat_idx),
-      .o_tester_strobe(strobe)
+      .o_tester_strobe(strobe),
+      .i_if_mode      (if_mode),
+      .i_slice_len    (slice_len),
+      .i_save_div     (save_div),
+      .i_resume       (resume),
+      .i_cut          (cut),
+      .o_save_started (save_started),
+      .o_save_shift   (save_shift),
+      .o_sample_save  (sample_save),
+      .o_restore_start(restore_start),
+      .o_restore_load (restore_load),
+      .o_restore_sel  (restore_sel),
+      .o_slice_done   (slice_done),
+      .o_suspended    (suspended)
   );
 
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_occ
@@ -150,14 +182,16 @@ module tb_nsn_seq;
         .i_cap_start(cap_start),
         .i_cap_pulse(cap_pulse),
         .i_abort    (cap_abort),
+        .i_stop     (clk_stop),
+        .i_se_hold  (scan_en_hold),
+        .i_se_off   (se_off),
         .o_cap_done (cap_done[d]),
         .o_scan_en  (occ_scan_en[d]),
         .o_cut_clk  (cut_clk[d])
     );
   end
 
-  // Scan enable at the pins, as gated in the top
-  assign scan_en = occ_scan_en & ~{NUM_DOMAINS{scan_en_hold}};
+  assign scan_en = occ_scan_en;
 
   // Test points and bounding, fed by a ring that changes every cycle
   logic [      RING_W-1:0] ring;
@@ -176,6 +210,7 @@ module tb_nsn_seq;
       .i_rst_n    (rst_n),
       .i_cfg      (cfg),
       .i_test_mode(run),
+      .i_hold     (if_mode),
       .i_pat_load (pat_load),
       .i_pat_idx  (pat_idx),
       .i_ring     (ring),
@@ -197,7 +232,7 @@ module tb_nsn_seq;
   int   seed_timer;
 
   always @(posedge clk) begin
-    if (!rst_n || !run) begin
+    if (!rst_n || !run_active) begin
       shadow_valid <= 1'b0;
       shadow_pat   <= '0;
       rec_next     <= 0;
@@ -227,7 +262,7 @@ module tb_nsn_seq;
   int mrec_timer;
 
   always @(posedge clk) begin
-    if (!rst_n || !run) begin
+    if (!rst_n || !run_active) begin
       mask_pending <= 1'b0;
       mask_taken   <= '0;
       mrec_next    <= 0;
@@ -269,7 +304,7 @@ module tb_nsn_seq;
   int final_timer;
 
   always @(posedge clk) begin
-    if (!rst_n || !run) begin
+    if (!rst_n || !run_active) begin
       ckpt_done   <= 1'b0;
       ckpt_fail   <= 1'b0;
       final_done  <= 1'b0;
@@ -543,6 +578,9 @@ module tb_nsn_seq;
   logic [ XB_RND_W-1:0] prev_xb_rnd;
   logic [ TP_RND_W-1:0] prev_tp_rnd;
   logic [TP_GROUPS-1:0] prev_tp_en;
+  logic [ XB_RND_W-1:0] kept_xb_rnd;
+  logic [ TP_RND_W-1:0] kept_tp_rnd;
+  logic [TP_GROUPS-1:0] kept_tp_en;
   int                   tp_loads;
 
   always @(negedge clk) begin
@@ -902,7 +940,8 @@ module tb_nsn_seq;
     end
 
     // Test points and bounding: test mode and the select follow the input at
-    // once, the held values load one cycle after a load advance
+    // once, the held values load one cycle after a load advance. A key-on
+    // run starts from cleared values, a slice from those of the last slice.
     if (rst_n && prev_rst_n) begin
       if (tpx_test_mode != run) fail("test mode does not follow the key-on manager");
       if (!run) begin
@@ -912,8 +951,9 @@ module tb_nsn_seq;
       end else begin
         if (xb_sel != cfg.xb_sel) fail("bounding select differs from the record");
         if (!prev_run) begin
-          if (xb_rnd != '0 || tp_rnd != '0 || tp_en != '0) begin
-            fail("held test-point values not cleared before test mode");
+          if (xb_rnd != kept_xb_rnd || tp_rnd != kept_tp_rnd || tp_en != kept_tp_en) begin
+            fail(if_mode ? "held test-point values not kept across the suspension"
+                         : "held test-point values not cleared before test mode");
           end
         end else if (prev_pat_load) begin
           if (xb_rnd != prev_ring[15:0] || tp_rnd != prev_ring[23:16]) begin
@@ -927,6 +967,15 @@ module tb_nsn_seq;
           fail("test-point outputs changed without a load advance");
         end
       end
+    end
+    if (!rst_n || (!run && !if_mode)) begin
+      kept_xb_rnd = '0;
+      kept_tp_rnd = '0;
+      kept_tp_en  = '0;
+    end else if (run) begin
+      kept_xb_rnd = xb_rnd;
+      kept_tp_rnd = tp_rnd;
+      kept_tp_en  = tp_en;
     end
     prev_rst_n    = rst_n;
     prev_run      = run;
@@ -943,6 +992,386 @@ module tb_nsn_seq;
     prev_strobe     = strobe;
     prev_shift_edge = shift_edge;
     div_before      = div;
+  end
+
+  // ==========================================================================
+  // In-field reference: slice plan and monitor
+  // ==========================================================================
+  localparam int MAX_PLAN = 64;
+
+  typedef enum int {
+    K_SAVE,
+    K_PATTERN,
+    K_RESTORE
+  } kind_e;
+
+  // Shift phases of a session in order, each with its pattern phase and slice
+  kind_e plan_kind                                           [MAX_PLAN];
+  int    plan_phase                                          [MAX_PLAN];
+  int    plan_slice                                          [MAX_PLAN];
+  int    plan_len;
+  int    plan_slices;
+  bit    plan_cut;  // the plan ends with a cut slice
+
+  // Slice ends: every slice_len-th checkpoint phase and the last phase,
+  // or the restore phase of a cut slice
+  task automatic build_plan(input int slen, input int cut_slice, input int cut_end);
+    int start;
+    int stop;
+    int k;
+    int len;
+    len         = (slen == 0) ? 1 : slen;
+    plan_len    = 0;
+    plan_slices = 0;
+    plan_cut    = (cut_slice >= 0);
+    start       = 0;
+    k           = 0;
+    while (start < exp_pat) begin
+      stop = (exp_ckpt == 0) ? exp_pat : start + len * exp_ckpt;
+      if (stop > exp_pat) stop = exp_pat;
+      if (k == cut_slice) stop = cut_end;
+      plan_kind[plan_len]  = K_SAVE;
+      plan_phase[plan_len] = start;
+      plan_slice[plan_len] = k;
+      plan_len++;
+      for (int q = start + 1; q < stop; q++) begin
+        plan_kind[plan_len]  = K_PATTERN;
+        plan_phase[plan_len] = q;
+        plan_slice[plan_len] = k;
+        plan_len++;
+      end
+      plan_kind[plan_len]  = K_RESTORE;
+      plan_phase[plan_len] = stop;
+      plan_slice[plan_len] = k;
+      plan_len++;
+      plan_slices++;
+      if (k == cut_slice) break;
+      start = stop;
+      k++;
+    end
+  endtask
+
+  int  save_n;  // save divide
+  bit  ifm_on;
+  int  ifm_abort_at;  // cycle of an abort that is taken, -1 none
+  int  pi;  // plan entry of the current or next shift phase
+  int  ph_edges;
+  int  ph_advs;
+  int  ph_loads;
+  int  last_pulse;
+  int  load_adv_cycle;
+  int  load_adv_idx;
+  int  rstart_cycle;
+  int  rstarts;
+  int  rload_first;
+  int  start_cycle;
+  int  resume_cycle;
+  int  resumes;
+  int  slices_done;
+  int  last_restore_pulse;
+  int  compare_cycle;
+  int  open_compares;
+  int  if_save_samples;
+  int  if_valid_samples;
+  int  if_ckpt_marks;
+  int  if_final_marks;
+  int  if_advs;
+  int  if_swaps;
+  int  if_reseeds;
+  int  save_edges;
+  int  restore_edges;
+  int  resume_to_edge;
+  int  restore_to_done;
+  int  restore_to_done_max;
+  int  held_pat_done;
+  int  if_reseed_cycle;
+  int  if_reseed_pat;
+  bit  exp_started;
+  bit  ifm_done_seen;
+  bit  end_by_abort;
+  bit  ifm_done_seen_late;
+  bit  ifm_done_aborted;
+  bit  prev_if_edge;
+  int  ifm_prev_rises                                        [NUM_DOMAINS];
+  bit  ifm_prev_scan_en                                      [NUM_DOMAINS];
+
+  task automatic if_model_reset();
+    pi                  = 0;
+    ph_edges            = 0;
+    ph_advs             = 0;
+    ph_loads            = 0;
+    last_pulse          = -1000;
+    load_adv_cycle      = -1000;
+    load_adv_idx        = -1;
+    rstart_cycle        = -1000;
+    rstarts             = 0;
+    rload_first         = -1;
+    start_cycle         = -1000;
+    resume_cycle        = -1000;
+    resumes             = 0;
+    slices_done         = 0;
+    last_restore_pulse  = -1000;
+    compare_cycle       = -1000;
+    open_compares       = 0;
+    if_save_samples     = 0;
+    if_valid_samples    = 0;
+    if_ckpt_marks       = 0;
+    if_final_marks      = 0;
+    if_advs             = 0;
+    if_swaps            = 0;
+    if_reseeds          = 0;
+    save_edges          = 0;
+    restore_edges       = 0;
+    resume_to_edge      = -1;
+    restore_to_done     = -1;
+    restore_to_done_max = 0;
+    held_pat_done       = 0;
+    if_reseed_cycle     = -1000;
+    if_reseed_pat       = -1;
+    exp_started         = 1'b0;
+    ifm_done_seen       = 1'b0;
+    ifm_done_aborted    = 1'b0;
+    ifm_done_seen_late  = 1'b0;
+    ifm_abort_at        = -1;
+  endtask
+
+  function automatic bit ckpt_phase_of(int p);
+    return (exp_ckpt > 0) && (p > 0) && ((p % exp_ckpt) == 0);
+  endfunction
+
+  always @(negedge clk) begin
+    bit    phys;
+    bit    exp_ck;
+    kind_e k;
+    int    period;
+
+    phys = 1'b0;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      if (gate_rises[d] != ifm_prev_rises[d] && ifm_prev_scan_en[d]) phys = 1'b1;
+      ifm_prev_rises[d] = gate_rises[d];
+    end
+
+    if (ifm_on) begin
+      k = (pi < plan_len) ? plan_kind[pi] : K_PATTERN;
+
+      // Shift pulse of the previous cycle against its flag
+      if (phys != prev_if_edge) fail("in-field: shift pulse and shift edge flag differ");
+
+      // Point of no return: cleared by the start or resume, set by the
+      // first save pulse
+      if (cycle == start_cycle + 1 || cycle == resume_cycle + 1) exp_started = 1'b0;
+      if (shift_edge && k == K_SAVE && ph_edges == 0) exp_started = 1'b1;
+      if (save_started != exp_started && !ifm_done_aborted) begin
+        fail($sformatf("in-field: point of no return %0b, expected %0b", save_started, exp_started));
+      end
+
+      // ----------------------------------------------------------------
+      // Shift edges
+      // ----------------------------------------------------------------
+      if (shift_edge) begin
+        if (pi >= plan_len) fail("in-field: shift edge beyond the last phase");
+        if (ifm_abort_at >= 0) fail("in-field: shift edge after an abort");
+        period = (k == K_PATTERN) ? exp_n : save_n;
+        if (ph_edges == 0) begin
+          if (k == K_SAVE && plan_slice[pi] > 0) begin
+            resume_to_edge = cycle - resume_cycle;
+            if (load_adv_cycle > resume_cycle) fail("in-field: load advance ahead of a resumed save");
+            if (exact && cycle != resume_cycle + rise_settle + 1) begin
+              fail($sformatf("in-field: first save edge %0d cycles after the resume, expected %0d",
+                             cycle - resume_cycle, rise_settle + 1));
+            end
+          end else begin
+            if (load_adv_cycle != cycle - 1) fail("in-field: first edge not after the load advance");
+            if (load_adv_idx != plan_phase[pi]) begin
+              fail($sformatf("in-field: load advance of pattern %0d, expected %0d", load_adv_idx,
+                             plan_phase[pi]));
+            end
+            if (k != K_SAVE) begin
+              if (exact && cycle - last_pulse > 9 * exp_n) begin
+                fail($sformatf("in-field: window of %0d cycles above 9N", cycle - last_pulse));
+              end
+              // The window ahead of a restore may be longer, not beyond 9N
+              if (exact && (k == K_PATTERN ? (cycle - last_pulse != rise_cap + 1) :
+                            (cycle - last_pulse < rise_cap + 1))) begin
+                fail($sformatf("in-field: window of %0d cycles, expected %0d", cycle - last_pulse,
+                               rise_cap + 1));
+              end
+            end
+          end
+          if (k == K_RESTORE) begin
+            if (rstarts != 1) fail($sformatf("in-field: %0d restore starts", rstarts));
+            if (rload_first != cycle - 1) fail("in-field: first restore load not with the load advance");
+            if (rload_first - rstart_cycle < 2) begin
+              fail($sformatf("in-field: restore start %0d cycles ahead of the first load",
+                             rload_first - rstart_cycle));
+            end
+          end
+        end else if (cycle - last_pulse != period) begin
+          fail($sformatf("in-field: %s edge period %0d, expected %0d", k.name(), cycle - last_pulse,
+                         period));
+        end
+        if (restore_sel != (k == K_RESTORE)) fail($sformatf("in-field: restore select %0b on a %s edge",
+                                                            restore_sel, k.name()));
+        if (save_shift != (k != K_PATTERN)) fail($sformatf("in-field: save shift flag %0b on a %s edge",
+                                                           save_shift, k.name()));
+        if (k == K_SAVE) save_edges++;
+        if (k == K_RESTORE) restore_edges++;
+        last_pulse = cycle;
+        ph_edges++;
+      end
+
+      // Select from the restore's load advance to its last edge
+      if (restore_sel && (k != K_RESTORE || ((ph_edges == 0) ? !(adv && pat_load) :
+                                             (ph_edges == exp_len && !shift_edge)))) begin
+        fail("in-field: restore select outside the restore shift");
+      end
+      if (init_adv || strobe || comp_clear) fail("in-field: compression control");
+
+      // ----------------------------------------------------------------
+      // Samples and ring steps
+      // ----------------------------------------------------------------
+      if (sample) begin
+        if (cycle != last_pulse + 1) fail("in-field: sample outside an advance cycle");
+        if (sample_save != (k == K_SAVE)) fail($sformatf("in-field: save sample flag %0b in a %s",
+                                                          sample_save, k.name()));
+        if (sample_valid != (k != K_SAVE)) fail($sformatf("in-field: sample valid %0b in a %s",
+                                                           sample_valid, k.name()));
+        if (sample_save) if_save_samples++;
+        if (sample_valid) if_valid_samples++;
+        if (ph_edges == exp_len) begin
+          exp_ck = (k != K_SAVE) && ckpt_phase_of(plan_phase[pi]);
+          if (sample_ckpt != exp_ck) begin
+            fail($sformatf("in-field: checkpoint mark %0b in %s phase %0d", sample_ckpt, k.name(),
+                           plan_phase[pi]));
+          end
+          if (sample_final != ((k != K_SAVE) && plan_phase[pi] == exp_pat)) begin
+            fail("in-field: final mark wrong");
+          end
+          if (adv || restore_load) fail("in-field: advance after the last edge");
+          if (ph_advs != ((k == K_RESTORE) ? 0 : exp_len - 1)) begin
+            fail($sformatf("in-field: %0d advances after the edges of a %s", ph_advs, k.name()));
+          end
+          if (k == K_RESTORE) begin
+            if (ph_loads != exp_len) fail($sformatf("in-field: %0d restore loads", ph_loads));
+            last_restore_pulse = last_pulse;
+          end
+          if (sample_ckpt) open_compares++;
+          if (sample_final) open_compares++;
+          if (sample_ckpt) if_ckpt_marks++;
+          if (sample_final) if_final_marks++;
+          pi++;
+          ph_edges     = 0;
+          ph_advs      = 0;
+          ph_loads     = 0;
+          rstarts      = 0;
+          rload_first  = -1;
+          rstart_cycle = -1000;
+        end else begin
+          if (sample_ckpt || sample_final) fail("in-field: mid-phase sample flags");
+          if (adv != (k != K_RESTORE)) fail($sformatf("in-field: advance %0b after a %s edge", adv,
+                                                      k.name()));
+          if (restore_load != (k == K_RESTORE)) begin
+            fail($sformatf("in-field: restore load %0b after a %s edge", restore_load, k.name()));
+          end
+          if (adv) ph_advs++;
+          if (restore_load) ph_loads++;
+        end
+        if (adv) if_advs++;
+      end else begin
+        if (adv) begin
+          if_advs++;
+          if (!pat_load) fail("in-field: ring step outside an advance cycle");
+          load_adv_cycle = cycle;
+          load_adv_idx   = int'(pat_idx);
+          if (if_reseed_cycle == cycle - 1 && if_reseed_pat != int'(pat_idx)) begin
+            fail($sformatf("in-field: reseed of record %0d at the load of %0d", if_reseed_pat, pat_idx));
+          end
+          for (int r = 1; r < rec_count; r++) begin
+            if (rec_pat[r] == int'(pat_idx) && if_reseed_cycle != cycle - 1) begin
+              fail($sformatf("in-field: record of pattern %0d not reseeded before its load", pat_idx));
+            end
+          end
+          if (ph_edges != 0) fail("in-field: load advance inside a shift phase");
+          if (k == K_SAVE && plan_slice[pi] > 0) fail("in-field: load advance ahead of a resumed save");
+          if (restore_load != (k == K_RESTORE)) begin
+            fail($sformatf("in-field: restore load %0b with the load advance of a %s", restore_load,
+                           k.name()));
+          end
+          if (restore_load) begin
+            rload_first = cycle;
+            ph_loads    = 1;
+          end
+        end else if (restore_load) begin
+          fail("in-field: restore load outside its slots");
+        end
+        if (pat_load && !adv) fail("in-field: load without advance");
+      end
+
+      if (restore_start) begin
+        rstarts++;
+        rstart_cycle = cycle;
+        if (k != K_RESTORE || ph_edges != 0) fail("in-field: restore start not ahead of a restore");
+      end
+      if (mask_swap) if_swaps++;
+      if (reseed) begin
+        if_reseeds++;
+        if_reseed_cycle = cycle;
+        if_reseed_pat   = int'(shadow_pat);
+        if (!shadow_valid) fail("in-field: reseed with an empty shadow");
+      end
+      if (ckpt_done || final_done) begin
+        compare_cycle = cycle;
+        open_compares = open_compares - int'(ckpt_done) - int'(final_done);
+      end
+
+      // ----------------------------------------------------------------
+      // Slice end and suspension
+      // ----------------------------------------------------------------
+      if (slice_done) begin
+        slices_done++;
+        if (pi == 0 || plan_kind[pi-1] != K_RESTORE || ph_edges != 0) begin
+          fail("in-field: slice done without a completed restore");
+        end
+        if (open_compares != 0 || compare_cycle >= cycle) fail("in-field: slice done ahead of its compares");
+        restore_to_done = cycle - last_restore_pulse;
+        if (restore_to_done > restore_to_done_max) restore_to_done_max = restore_to_done;
+        if (cycle - ((compare_cycle > last_restore_pulse) ? compare_cycle : last_restore_pulse) > 16) begin
+          fail("in-field: slice done late");
+        end
+        if (!suspended && pi < plan_len) fail("in-field: not suspended at the slice end");
+        held_pat_done = int'(pat_done);
+      end
+      if (suspended) begin
+        if (shift_edge || sample || adv || reseed || pat_load || cap_start || restore_load
+            || restore_sel || save_shift || mask_swap || restore_start || done) begin
+          fail("in-field: activity while suspended");
+        end
+        if ((pi >= plan_len) ? !plan_cut : (plan_kind[pi] != K_SAVE || ph_edges != 0)) begin
+          fail("in-field: suspended away from a slice boundary");
+        end
+        if (int'(pat_done) != held_pat_done) fail("in-field: pattern count moved while suspended");
+      end else if (pi < plan_len && plan_kind[pi] == K_SAVE && slices_done >= plan_slice[pi]
+                   && resumes < plan_slice[pi]) begin
+        fail("in-field: suspension left before the resume");
+      end
+
+      if (done) begin
+        ifm_done_seen    = 1'b1;
+        ifm_done_aborted = aborted;
+        if (aborted) begin
+          ifm_abort_at = cycle;
+        end else begin
+          if (!slice_done) fail("in-field: done without the slice end");
+          if (pi != plan_len) fail("in-field: done before the last phase");
+        end
+      end
+    end
+
+    if (!ifm_on && done && aborted && suspended === 1'b0) ifm_done_seen_late = 1'b1;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      ifm_prev_scan_en[d] = scan_en[d];
+    end
+    prev_if_edge = shift_edge;
   end
 
   // ==========================================================================
@@ -1150,9 +1579,240 @@ module tb_nsn_seq;
     end
   endtask
 
+  // In-field session as the key-on manager runs it: the first slice starts
+  // the sequencer, later slices resume it. cut_slice and cut_end name the
+  // slice whose watchdog fires and the phase its restore must take, and
+  // abort_mode the abort raised after the resume of abort_slice: 1 in the
+  // settle window, 2 with the first save pulse request, 3 one cycle later.
+  task automatic if_session(input string name, input int slen, input div_e sdiv,
+                            input int cut_slice, input int cut_end, input int abort_slice,
+                            input int abort_mode);
+    int errors_before;
+    int limit;
+    int slice;
+    int post;
+    int abort_at;
+    int e_save;
+    int e_valid;
+    int e_ckpt;
+    int e_final;
+    int e_advs;
+    int e_caps;
+    int e_seeds;
+    int e_saves;
+    int e_restores;
+    int e_last;
+    bit stop;
+    errors_before = errors;
+    pin_reset();
+    model_reset();
+    if_model_reset();
+    build_plan(slen, cut_slice, cut_end);
+    if_mode   = 1'b1;
+    slice_len = SLICE_W'(slen);
+    save_div  = sdiv;
+    save_n    = div_n(sdiv);
+    post      = (cfg.post_settle == 0) ? 1 : int'(cfg.post_settle);
+    @(posedge clk);
+    #2;
+    clear = 1'b1;
+    @(posedge clk);
+    #2;
+    clear   = 1'b0;
+    session = 1'b1;
+    ifm_on  = 1'b1;
+    stop    = 1'b0;
+    slice   = 0;
+    while (!stop && slice < plan_slices) begin
+      // Entry: functional clocks stop, then test mode rises
+      clk_stop = 1'b1;
+      @(posedge clk);
+      #2;
+      run = 1'b1;
+      repeat (2) begin
+        @(posedge clk);
+        #2;
+      end
+      abort_at = -1;
+      if (slice == 0) begin
+        start       = 1'b1;
+        start_cycle = cycle;
+      end else begin
+        resume       = 1'b1;
+        resume_cycle = cycle;
+        resumes++;
+        if (slice == abort_slice) begin
+          abort_at = (abort_mode == 1) ? cycle + 3 :
+                     (abort_mode == 2) ? cycle + rise_settle : cycle + rise_settle + 1;
+        end
+      end
+      @(posedge clk);
+      #2;
+      start  = 1'b0;
+      resume = 1'b0;
+      limit  = 0;
+      while (slices_done <= slice && !ifm_done_seen && limit < RUN_LIMIT) begin
+        // Abort: a level until the run ends, one of three cycles after the
+        // point of no return
+        if (abort_at >= 0 && cycle >= abort_at) begin
+          abort = (abort_mode != 3) || (cycle < abort_at + 3);
+        end
+        // Slice watchdog: a level from the first edge of the phase before
+        // the expected restore until the slice ends
+        if (slice == cut_slice && pi < plan_len && plan_phase[pi] == cut_end - 1
+            && plan_kind[pi] != K_RESTORE && ph_edges >= 1) begin
+          cut = 1'b1;
+        end
+        @(posedge clk);
+        #2;
+        limit++;
+      end
+      abort = 1'b0;
+      if (limit >= RUN_LIMIT) fail($sformatf("%s: slice %0d did not end", name, slice));
+      if (ifm_done_seen) stop = 1'b1;
+
+      // Exit: scan enable off, test mode falls after post_settle, clocks resume
+      se_off = 1'b1;
+      repeat (post) begin
+        @(posedge clk);
+        #2;
+      end
+      run = 1'b0;
+      @(posedge clk);
+      #2;
+      clk_stop = 1'b0;
+      se_off   = 1'b0;
+      cut      = 1'b0;
+      repeat (20) begin
+        @(posedge clk);
+        #2;
+      end
+      slice++;
+    end
+
+    // Expected figures of the plan
+    e_save     = 0;
+    e_valid    = 0;
+    e_ckpt     = 0;
+    e_final    = 0;
+    e_advs     = 0;
+    e_caps     = 0;
+    e_saves    = 0;
+    e_restores = 0;
+    e_last     = 0;
+    for (int i = 0; i < plan_len; i++) begin
+      if (abort_mode != 3 && abort_slice >= 0 && plan_slice[i] >= abort_slice) break;
+      unique case (plan_kind[i])
+        K_SAVE: begin
+          e_save += exp_len;
+          e_advs += (plan_slice[i] == 0) ? exp_len : exp_len - 1;
+          e_caps++;
+          e_saves++;
+        end
+        K_PATTERN: begin
+          e_valid += exp_len;
+          e_advs += exp_len;
+          e_caps++;
+        end
+        default: begin
+          e_valid += exp_len;
+          e_advs += 1;
+          e_restores++;
+          e_last = plan_phase[i];
+        end
+      endcase
+      if (plan_kind[i] != K_SAVE && ckpt_phase_of(plan_phase[i])) e_ckpt++;
+      if (plan_kind[i] != K_SAVE && plan_phase[i] == exp_pat) e_final++;
+    end
+    // The initial seed and every record up to the last restore phase
+    e_seeds = 0;
+    for (int r = 0; r < rec_count; r++) begin
+      if (rec_pat[r] <= e_last) e_seeds++;
+    end
+
+    if (abort_slice >= 0 && abort_mode != 3) begin
+      if (!ifm_done_seen || !ifm_done_aborted) fail($sformatf("%s: abort not taken", name));
+      if (save_started) fail($sformatf("%s: point of no return set by an aborted slice", name));
+    end else begin
+      if (ifm_done_aborted) fail($sformatf("%s: aborted", name));
+      if (pi != plan_len) fail($sformatf("%s: ended at phase entry %0d of %0d", name, pi, plan_len));
+      if (cut_slice < 0 && !ifm_done_seen) fail($sformatf("%s: no done at the final", name));
+      if (cut_slice >= 0 && (ifm_done_seen || !suspended)) begin
+        fail($sformatf("%s: not suspended after the cut slice", name));
+      end
+    end
+    if (slices_done != e_restores) fail($sformatf("%s: %0d slices done, expected %0d", name,
+                                                  slices_done, e_restores));
+    if (save_edges != e_saves * exp_len) fail($sformatf("%s: %0d save edges", name, save_edges));
+    if (restore_edges != e_restores * exp_len) begin
+      fail($sformatf("%s: %0d restore edges", name, restore_edges));
+    end
+    if (if_save_samples != e_save) fail($sformatf("%s: %0d save samples, expected %0d", name,
+                                                  if_save_samples, e_save));
+    if (if_valid_samples != e_valid) fail($sformatf("%s: %0d valid samples, expected %0d", name,
+                                                    if_valid_samples, e_valid));
+    if (if_ckpt_marks != e_ckpt) fail($sformatf("%s: %0d checkpoint marks, expected %0d", name,
+                                                if_ckpt_marks, e_ckpt));
+    if (if_final_marks != e_final) fail($sformatf("%s: %0d final marks", name, if_final_marks));
+    if (if_advs != e_advs) fail($sformatf("%s: %0d stimulus advances, expected %0d", name, if_advs,
+                                          e_advs));
+    if (int'(pat_done) != e_caps) fail($sformatf("%s: %0d patterns done, expected %0d", name,
+                                                 pat_done, e_caps));
+    if (int'(cfg.mask_count) > 0 && if_swaps != e_caps) begin
+      fail($sformatf("%s: %0d mask swaps, expected %0d", name, if_swaps, e_caps));
+    end
+    if (if_reseeds != e_seeds) fail($sformatf("%s: %0d reseeds, expected %0d", name, if_reseeds,
+                                              e_seeds));
+    $display("tb_nsn_seq: %s N=%0d S=%0d L=%0d slices %0d, resume to first save edge %0d cycles, last restore edge to slice done %0d to %0d cycles",
+             name, exp_n, save_n, exp_len, slices_done, resume_to_edge, restore_to_done,
+             restore_to_done_max);
+
+    // Back to key-on. A suspended sequencer returns to idle at the next run
+    // start, or on an abort once in-field mode is off.
+    ifm_on = 1'b0;
+    if (end_by_abort) begin
+      @(posedge clk);
+      #2;
+      if_mode = 1'b0;
+      abort   = 1'b1;
+      repeat (2) begin
+        @(posedge clk);
+        #2;
+      end
+      abort = 1'b0;
+      repeat (2) @(negedge clk);
+      if (!ifm_done_seen_late) fail($sformatf("%s: suspension not left on the abort", name));
+      end_by_abort = 1'b0;
+    end
+    @(posedge clk);
+    #2;
+    clear = 1'b1;
+    @(posedge clk);
+    #2;
+    clear   = 1'b0;
+    session = 1'b0;
+    if_mode = 1'b0;
+    @(posedge clk);
+    #2;
+    if (suspended || u_seq.state_r != u_seq.ST_IDLE) fail($sformatf("%s: not idle after the clear", name));
+    repeat (5) @(negedge clk);
+    $display("tb_nsn_seq: %s %s", name, (errors == errors_before) ? "ok" : "FAILED");
+  endtask
+
   initial begin
     cfg       = '0;
     run       = 1'b0;
+    if_mode   = 1'b0;
+    slice_len = '0;
+    save_div  = DIV_2;
+    resume    = 1'b0;
+    cut       = 1'b0;
+    clk_stop  = 1'b0;
+    se_off    = 1'b0;
+    session   = 1'b0;
+    ifm_on    = 1'b0;
+    save_n    = 2;
+    end_by_abort = 1'b0;
     clear     = 1'b0;
     start     = 1'b0;
     abort     = 1'b0;
@@ -1610,6 +2270,123 @@ module tb_nsn_seq;
 
     // A normal run after the reset
     test_default(DIV_2);
+
+    // In-field sessions at N = 2, 4 and 8, reseeds on a slice boundary
+    begin
+      cfg_t c;
+      c              = default_cfg();
+      c.ckpt_interval = 16'd1;
+      c.reseed_count = 16'd2;
+      setup(c, DIV_2);
+      rec_count  = 3;
+      rec_pat[1] = 2;
+      rec_pat[2] = 3;
+      if_session("if_n2_s8_len2", 2, DIV_8, -1, 0, -1, 0);
+    end
+    begin
+      cfg_t c;
+      c               = default_cfg();
+      c.pat_count     = 20'd7;
+      c.shift_len     = 11'd4;
+      c.div_sel       = DIV_4;
+      c.ckpt_interval = 16'd2;
+      c.mask_count    = 16'd3;
+      setup(c, DIV_4);
+      mrec_pat[0] = 0;
+      mrec_pat[1] = 2;
+      mrec_pat[2] = 5;
+      if_session("if_n4_s2_len1", 1, DIV_2, -1, 0, -1, 0);
+    end
+    begin
+      cfg_t c;
+      c               = default_cfg();
+      c.pat_count     = 20'd5;
+      c.shift_len     = 11'd3;
+      c.div_sel       = DIV_8;
+      c.ckpt_interval = 16'd1;
+      c.reseed_count  = 16'd1;
+      setup(c, DIV_8);
+      rec_count  = 2;
+      rec_pat[1] = 4;
+      // save divide code 3 runs as 2, slice length 0 as 1
+      if_session("if_n8_s3_len0", 0, div_e'(2'd3), -1, 0, -1, 0);
+    end
+
+    // Shortest window: the restore read request still leads its first load
+    begin
+      cfg_t c;
+      c               = default_cfg();
+      c.pat_count     = 20'd4;
+      c.ckpt_interval = 16'd1;
+      c.pulse_mode    = {NUM_DOMAINS{PULSE_NONE}};
+      c.pre_settle    = 4'd1;
+      c.post_settle   = 4'd0;
+      setup(c, DIV_2);
+      if_session("if_short_window", 1, DIV_2, -1, 0, -1, 0);
+    end
+
+    // Slow compares: each slice end waits for its checkpoint or final
+    begin
+      cfg_t c;
+      c               = default_cfg();
+      c.pat_count     = 20'd8;
+      c.shift_len     = 11'd6;
+      c.ckpt_interval = 16'd2;
+      setup(c, DIV_2);
+      exact       = 1'b0;
+      ckpt_delay  = 30;
+      final_delay = 25;
+      if_session("if_slow_compares", 2, DIV_4, -1, 0, -1, 0);
+    end
+
+    // Without checkpoints the run is one slice
+    begin
+      cfg_t c;
+      c               = default_cfg();
+      c.ckpt_interval = 16'd0;
+      setup(c, DIV_4);
+      if_session("if_one_slice", 1, DIV_8, -1, 0, -1, 0);
+    end
+
+    // Slice watchdog in the save: the save completes, the capture of its
+    // pattern runs, then the restore
+    begin
+      cfg_t c;
+      c               = default_cfg();
+      c.pat_count     = 20'd8;
+      c.ckpt_interval = 16'd2;
+      setup(c, DIV_2);
+      if_session("if_cut_save", 1, DIV_8, 1, 3, -1, 0);
+    end
+
+    // Slice watchdog in a pattern: the restore follows its capture
+    begin
+      cfg_t c;
+      c               = default_cfg();
+      c.pat_count     = 20'd9;
+      c.ckpt_interval = 16'd4;
+      c.div_sel       = DIV_4;
+      setup(c, DIV_4);
+      end_by_abort = 1'b1;
+      if_session("if_cut_pattern", 1, DIV_2, 1, 6, -1, 0);
+    end
+
+    // Aborts after a resume: in the settle window and with the first save
+    // pulse request the abort is taken, one cycle later it is not
+    begin
+      cfg_t c;
+      c = default_cfg();
+      c.ckpt_interval = 16'd1;
+      setup(c, DIV_2);
+      if_session("if_abort_settle", 1, DIV_8, -1, 0, 2, 1);
+      setup(c, DIV_2);
+      if_session("if_abort_request", 1, DIV_8, -1, 0, 2, 2);
+      setup(c, DIV_2);
+      if_session("if_abort_late", 1, DIV_8, -1, 0, 2, 3);
+    end
+
+    // Key-on unchanged after in-field sessions
+    test_default(DIV_4);
 
     if (tp_loads < 20)
       fail($sformatf("only %0d load advances seen by the test-point check", tp_loads));
