@@ -1086,7 +1086,9 @@ A session is the key-on run of the same OTP image cut into slices. A slice
 holds ``slice_len`` checkpoint intervals (IF_CTRL.SLICE_LEN, 0 taken as 1),
 so ``slice_len`` x C patterns, and it ends on a checkpoint, or on the final
 signature when fewer patterns remain. With ckpt_interval 0 the whole run is
-one slice. Between slices the run is suspended, not ended. The ring, shadow
+one slice. early_stop has no effect in a session, because a failing
+compare already ends its slice. Between slices the run is suspended, not
+ended. The ring, shadow
 seed, channel register, secondary LFSR, masks, MISR, counters and stream
 FIFOs hold, and nsn_gld stops fetching when its FIFOs are full. Every
 checkpoint and the final signature of a session therefore equal those of
