@@ -11,8 +11,8 @@ module acc_cdc
     parameter int unsigned RSP_EDGES  = 12
 ) (
     input logic     gclk,
-    input logic     tck_en,
-    input logic     clk_en,
+    input logic     tck_rise,
+    input logic     clk_rise,
     input logic     trst_in,
     input logic     rst_in,
     input logic     tms,
@@ -31,21 +31,15 @@ module acc_cdc
   // ==========================================================================
   // Clocks and resets
   // ==========================================================================
-  // Each clock toggles on a free enable of the formal clock. i_rst_n comes
-  // from a synchronizer on i_clk in the top, so it moves only with i_clk.
-  logic tck = 1'b0;
-  logic clk = 1'b0;
+  // TCK and i_clk are strobes of the formal clock, each high step being one
+  // rising edge. The proof script turns every flop of the units into a flop
+  // of the formal clock that loads only while its strobe is high. i_rst_n
+  // comes from a synchronizer on i_clk in the top, so it moves only with
+  // i_clk.
   logic trst_n = 1'b0;
   logic rst_n = 1'b0;
-  logic tck_rise;
-  logic clk_rise;
-
-  assign tck_rise = !tck && tck_en;
-  assign clk_rise = !clk && clk_en;
 
   always @(posedge gclk) begin
-    tck    <= tck ^ tck_en;
-    clk    <= clk ^ clk_en;
     trst_n <= trst_in;
     if (clk_rise) begin
       rst_n <= rst_in;
@@ -70,7 +64,7 @@ module acc_cdc
   tap_rsp_t rsp_r;
 
   nsn_tap u_tap (
-      .i_tck    (tck),
+      .i_tck    (tck_rise),
       .i_trst_n (trst_n),
       .i_tms    (tms),
       .i_tdi    (tdi),
@@ -86,7 +80,7 @@ module acc_cdc
   );
 
   nsn_acc_cdc u_cdc (
-      .i_clk    (clk),
+      .i_clk    (clk_rise),
       .i_rst_n  (rst_n),
       .i_trst_n (trst_n),
       .i_tlr    (tlr),
@@ -107,17 +101,12 @@ module acc_cdc
   // Arbiter and response timing of the register bank, with APB free
   assign tap_exec = op_vld && !apb_bank;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rsp_vld_r <= 1'b0;
-    end else begin
-      rsp_vld_r <= tap_exec;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (tap_exec) begin
-      rsp_r <= rsp_in;
+  always @(posedge gclk) begin
+    if (clk_rise) begin
+      rsp_vld_r <= rst_n && tap_exec;
+      if (tap_exec) begin
+        rsp_r <= rsp_in;
+      end
     end
   end
 

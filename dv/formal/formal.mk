@@ -18,6 +18,7 @@ FORMAL_PROOFS     ?= occ_pulses prpg_matrix misr_matrix fence kon_bound pwr_arb 
 FORMAL_SVA_TBS    ?= occ_pulses prpg_matrix misr_matrix fence kon_bound pwr_arb gld_order acc_cdc \
                      acc_cdc_done
 FORMAL_SEEDS      ?= 1 2 3
+PYTHON            ?= python3
 
 # Proofs that fail on the current RTL; they still run and must fail, and
 # each one is described in the known-issues table of the README.
@@ -76,4 +77,4 @@ formal-clean:
 .PHONY: formal-mutants
 
 formal-mutants:
-	python3 $(FORMAL_DIR)/run_mutants.py --sim "$(FORMAL_SIM_RUN)"
+	$(PYTHON) $(FORMAL_DIR)/run_mutants.py --sim "$(FORMAL_SIM_RUN)"
