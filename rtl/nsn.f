@@ -3,7 +3,9 @@ rtl/nsn_tap_pkg.sv
 rtl/nsn_sync.sv
 rtl/nsn_rst_sync.sv
 rtl/nsn_clkgate.sv
+rtl/nsn_ram_bank.sv
 rtl/nsn_ram.sv
+rtl/nsn_sav.sv
 rtl/nsn_prpg.sv
 rtl/nsn_psh_cap.sv
 rtl/nsn_psh.sv
@@ -16,6 +18,7 @@ rtl/nsn_tpx_xbound.sv
 rtl/nsn_tpx_ctrl_point.sv
 rtl/nsn_tpx_obs_point.sv
 rtl/nsn_fence.sv
+rtl/nsn_kon_slice.sv
 rtl/nsn_kon.sv
 rtl/nsn_fifo.sv
 rtl/nsn_secded.sv

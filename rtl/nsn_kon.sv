@@ -8,7 +8,8 @@ module nsn_kon
     parameter int unsigned AXI_ID_W     = 4,
     parameter int unsigned AXI_ADDR_W   = 32,
     parameter int unsigned AXI_DATA_W   = 64,
-    parameter int unsigned MAX_OUTSTAND = 16
+    parameter int unsigned MAX_OUTSTAND = 16,
+    parameter int unsigned SAVE_DEPTH   = 1024
 ) (
     input logic i_clk,
     input logic i_rst_n,  // synchronized block reset
@@ -68,6 +69,28 @@ module nsn_kon
     output start_src_e o_source,
     output logic o_run_start,  // pulse, run results clear
     output logic o_start_refused,  // pulse, start event while busy
+    // in-field test
+    input if_cfg_t i_if_cfg,
+    input logic i_if_clear,  // pulse
+    output if_status_t o_if_status,
+    output logic o_if_disable,  // pulse, clears IF_CTRL.ENABLE
+    output logic o_if_active,  // level, enabled session
+    output logic o_if_mode,
+    output logic o_seq_resume,
+    output logic o_seq_cut,
+    input logic i_seq_save_started,
+    input logic i_seq_save_shift,
+    input logic i_seq_slice_done,
+    input logic i_seq_suspended,
+    output logic o_sav_clear,
+    input logic i_crc_equal,
+    output logic o_clk_stop,
+    output logic o_se_off,
+    input logic i_first_fail_vld,
+    input logic [CNT16_W-1:0] i_first_fail_idx,
+    output logic o_if_pass_rail,
+    output logic o_if_fail_rail,
+    output logic o_if_toggle,
     // AW channel
     input logic [AXI_ID_W-1:0] i_part_awid,
     input logic [AXI_ADDR_W-1:0] i_part_awaddr,
@@ -188,6 +211,22 @@ module nsn_kon
   logic                     fence_open;
   logic                     fence_ack;
 
+  // in-field slice manager
+  logic                     if_block;
+  logic                     if_session;
+  logic                     if_abort;
+  logic                     if_soft_restart;
+  logic                     if_fetch_start;
+  logic                     if_run_start;
+  logic                     if_seq_start;
+  logic                     if_seq_abort;
+  logic                     if_pwr_req;
+  logic                     if_fence_close;
+  logic                     if_fence_open;
+  logic                     if_test_mode;
+  logic                     if_part_hold;
+  logic                     if_part_rst;
+
   // ==========================================================================
   // Start and abort events
   // ==========================================================================
@@ -233,13 +272,16 @@ module nsn_kon
   assign sm_abort_rise = inputs_live && i_sm_abort && !sm_abort_prev_r;
 
   assign abort_req = sm_abort_rise || i_reg_abort || i_tap_abort;
+  assign if_abort  = sm_abort_rise || i_reg_abort;
   assign start_req = i_reg_start || sm_start_rise || i_tap_start || (i_autostart && pwr_good_rise);
 
   assign can_start = (state_r == KON_IDLE) || (state_r == KON_DONE) || (state_r == KON_RECOVER);
 
-  // abort wins over a start in the same cycle
-  assign start_accept = can_start && start_req && !abort_req;
-  assign start_refused = i_reg_start && !can_start;
+  // Abort wins over a start in the same cycle. No start is taken while
+  // in-field testing is enabled.
+  assign if_block = i_if_cfg.enable || if_session;
+  assign start_accept = can_start && start_req && !abort_req && !if_block;
+  assign start_refused = i_reg_start && (!can_start || if_block);
 
   // APB first
   always_comb begin
@@ -369,11 +411,12 @@ module nsn_kon
     fence_open  = 1'b0;
     unique case (state_r)
       KON_IDLE, KON_DONE: begin
-        // a fence left draining by a block reset is simply reopened
-        fence_open = !fence_ack;
+        // A fence left draining by a block reset is simply reopened. The
+        // fence of a slice belongs to the slice manager.
+        fence_open = !fence_ack && !if_part_hold;
         if (start_accept) begin
           state_nxt = KON_FENCE;
-        end else if (fence_ack) begin
+        end else if (fence_ack && !if_part_hold) begin
           state_nxt = KON_RECOVER;
         end
       end
@@ -490,7 +533,11 @@ module nsn_kon
     if (enter_test) begin
       soft_nxt     = (i_cfg.soft_shifts == '0) ? SOFT_OFF : SOFT_SLOW;
       soft_cnt_nxt = '0;
-    end else if ((state_r == KON_TEST) && i_seq_shift_edge && (soft_r != SOFT_OFF)) begin
+    end else if (if_soft_restart) begin
+      soft_nxt     = (i_cfg.soft_shifts == '0) ? SOFT_OFF : SOFT_MID;
+      soft_cnt_nxt = '0;
+    end else if (((state_r == KON_TEST) || if_test_mode) && i_seq_shift_edge
+                 && !(if_test_mode && i_seq_save_shift) && (soft_r != SOFT_OFF)) begin
       soft_cnt_nxt = soft_cnt_r + CNT16_W'(1);
       if (soft_cnt_nxt == i_cfg.soft_shifts) begin
         soft_cnt_nxt = '0;
@@ -684,8 +731,8 @@ module nsn_kon
   ) u_fence (
       .i_clk         (i_clk),
       .i_rst_n       (i_axi_rst_n),
-      .i_close       (i_rst_n && fence_close),
-      .i_open        (i_rst_n && fence_open),
+      .i_close       (i_rst_n && (fence_close || if_fence_close)),
+      .i_open        (i_rst_n && (fence_open || if_fence_open)),
       .o_ack         (fence_ack),
       .i_part_awid   (i_part_awid),
       .i_part_awaddr (i_part_awaddr),
@@ -764,23 +811,83 @@ module nsn_kon
   );
 
   // ==========================================================================
+  // In-field slices
+  // ==========================================================================
+  nsn_kon_slice #(
+      .SAVE_DEPTH(SAVE_DEPTH)
+  ) u_slice (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_axi_rst_n       (i_axi_rst_n),
+      .i_cfg             (i_cfg),
+      .i_if_cfg          (i_if_cfg),
+      .i_if_clear        (i_if_clear),
+      .o_if_status       (o_if_status),
+      .o_if_disable      (o_if_disable),
+      .o_if_active       (if_session),
+      .i_kon_ready       (can_start),
+      .i_kon_quiet       (((state_r == KON_IDLE) || (state_r == KON_DONE)) && !fence_ack),
+      .i_start_req       (start_req),
+      .i_abort           (if_abort),
+      .o_soft_restart    (if_soft_restart),
+      .o_run_start       (if_run_start),
+      .o_fetch_start     (if_fetch_start),
+      .i_desc_done       (i_desc_done),
+      .i_desc_err        (i_desc_err),
+      .i_desc_ded        (i_desc_ded),
+      .i_stream_ded      (i_stream_ded),
+      .o_seq_start       (if_seq_start),
+      .o_seq_resume      (o_seq_resume),
+      .o_seq_abort       (if_seq_abort),
+      .o_seq_cut         (o_seq_cut),
+      .i_seq_save_started(i_seq_save_started),
+      .i_seq_slice_done  (i_seq_slice_done),
+      .i_seq_done        (i_seq_done),
+      .i_seq_suspended   (i_seq_suspended),
+      .i_ckpt_fail       (i_ckpt_fail),
+      .i_final_done      (i_final_done),
+      .i_final_pass      (i_final_pass),
+      .i_first_fail_vld  (i_first_fail_vld),
+      .i_first_fail_idx  (i_first_fail_idx),
+      .o_sav_clear       (o_sav_clear),
+      .i_crc_equal       (i_crc_equal),
+      .o_pwr_req         (if_pwr_req),
+      .i_pwr_gnt         (i_pwr_gnt),
+      .o_fence_close     (if_fence_close),
+      .o_fence_open      (if_fence_open),
+      .i_fence_ack       (fence_ack),
+      .o_test_mode       (if_test_mode),
+      .o_clk_stop        (o_clk_stop),
+      .o_se_off          (o_se_off),
+      .o_part_hold       (if_part_hold),
+      .o_part_rst        (if_part_rst),
+      .o_if_pass_rail    (o_if_pass_rail),
+      .o_if_fail_rail    (o_if_fail_rail),
+      .o_if_toggle       (o_if_toggle)
+  );
+
+  // ==========================================================================
   // Outputs
   // ==========================================================================
-  // Partition reset from two flops that never change in the same cycle: the
-  // fence acknowledge and test mode.
-  assign o_part_rst_n    = !(fence_ack && !test_mode_r);
+  // Partition reset from flops that never change in the same cycle: the
+  // fence acknowledge and test mode. A slice holds it off with its flag,
+  // which falls only after the fence has opened, or asserts it itself.
+  assign o_part_rst_n    = !((fence_ack && !test_mode_r && !if_test_mode && !if_part_hold)
+                             || if_part_rst);
 
-  assign o_fetch_start   = fetch_start_r;
-  assign o_reg_run       = reg_run_r;
-  assign o_run_active    = busy_r;
-  assign o_seq_start     = seq_start_r;
-  assign o_seq_abort     = seq_abort_r;
+  // A session is an OTP run with both compares, whatever the last key-on
+  // run was.
+  assign o_fetch_start   = fetch_start_r || if_fetch_start;
+  assign o_reg_run       = reg_run_r && !if_session;
+  assign o_run_active    = busy_r || if_session;
+  assign o_seq_start     = seq_start_r || if_seq_start;
+  assign o_seq_abort     = seq_abort_r || if_seq_abort;
   assign o_div           = div_r;
-  assign o_ckpt_cmp_en   = ckpt_cmp_en_r;
-  assign o_final_cmp_en  = final_cmp_en_r;
-  assign o_pwr_req       = pwr_req_r;
-  assign o_test_mode     = test_mode_r;
-  assign o_in_system     = in_system_r;
+  assign o_ckpt_cmp_en   = ckpt_cmp_en_r || if_session;
+  assign o_final_cmp_en  = final_cmp_en_r || if_session;
+  assign o_pwr_req       = pwr_req_r || if_pwr_req;
+  assign o_test_mode     = test_mode_r || if_test_mode;
+  assign o_in_system     = in_system_r || if_session;
   assign o_done          = done_r;
   assign o_pass_rail     = pass_rail_r;
   assign o_fail_rail     = fail_rail_r;
@@ -788,7 +895,9 @@ module nsn_kon
   assign o_reason        = reason_r;
   assign o_state         = state_r;
   assign o_source        = source_r;
-  assign o_run_start     = run_start_r;
+  assign o_run_start     = run_start_r || if_run_start;
+  assign o_if_active     = if_session;
+  assign o_if_mode       = if_session;
   assign o_start_refused = refused_r;
 
   // ==========================================================================
@@ -843,7 +952,11 @@ module nsn_kon
   // partition reset rule
   a_prst_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !o_part_rst_n == (fence_ack && !test_mode_r));
+    !if_part_hold && !if_part_rst |-> !o_part_rst_n == (fence_ack && !test_mode_r));
+
+  a_prst_slice :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    if_part_hold |-> !o_part_rst_n == if_part_rst);
 
   a_test_mode_fenced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_axi_rst_n)
@@ -876,6 +989,21 @@ module nsn_kon
   a_no_stale_cause :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     run_start_r |=> !(reason_r inside {RSN_STREAM_DED, RSN_CKPT_FAIL, RSN_FINAL_FAIL}));
+
+  // in-field testing and key-on runs never overlap
+  a_if_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(if_session && busy_r));
+
+  a_if_fence_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    if_part_hold |-> !fence_close && !fence_open && (state_r inside {KON_IDLE, KON_DONE}));
+
+  a_token_rise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(o_pwr_req) |-> $past(!i_pwr_gnt));
+
+  a_if_test_fenced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    if_test_mode || o_clk_stop |-> fence_ack && if_pwr_req);
 
   a_div_not_faster :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -12,7 +12,8 @@ module nsn_top
     parameter int unsigned              MAX_OUTSTAND   = 16,
     parameter logic        [WDOG_W-1:0] START_WDOG_RST = 32'd50_000_000,
     parameter logic        [WDOG_W-1:0] RUN_WDOG_RST   = 32'd9_500_000,
-    parameter logic        [WDOG_W-1:0] RELEASE_CYC    = 32'd100_000
+    parameter logic        [WDOG_W-1:0] RELEASE_CYC    = 32'd100_000,
+    parameter int unsigned              SAVE_DEPTH     = 1024
 ) (
     // clocks, resets and straps
     input  logic                    i_clk,
@@ -47,6 +48,10 @@ module nsn_top
     output logic                    o_fail_rail,
     output logic                    o_busy,
     output logic                    o_irq,
+    // in-field test
+    output logic                    o_if_pass_rail,
+    output logic                    o_if_fail_rail,
+    output logic                    o_if_toggle,
     // shift-power token
     output logic                    o_pwr_req,
     input  logic                    i_pwr_gnt,
@@ -307,7 +312,6 @@ module nsn_top
   logic                         cap_start;
   logic                         cap_pulse;
   logic       [NUM_DOMAINS-1:0] cap_done;
-  logic       [NUM_DOMAINS-1:0] occ_scan_en;
   logic                         scan_en_hold;
   logic                         pat_load;
   logic       [      PAT_W-1:0] pat_idx;
@@ -320,13 +324,40 @@ module nsn_top
   logic                         sec_event;
   logic                         ded_event;
 
+  if_cfg_t                      if_cfg;
+  logic                         if_clear;
+  if_status_t                   if_status;
+  logic                         if_disable;
+  logic                         if_active;
+  logic                         if_mode;
+  logic                         seq_resume;
+  logic                         seq_cut;
+  logic                         save_started;
+  logic                         save_shift;
+  logic                         slice_done;
+  logic                         suspended;
+  logic                         sav_clear;
+  logic                         crc_equal;
+  logic       [      CRC_W-1:0] crc_wr;
+  logic       [      CRC_W-1:0] crc_rd;
+  logic                         clk_stop;
+  logic                         se_off;
+  logic                         sample_save;
+  logic                         restore_start;
+  logic                         restore_load;
+  logic                         restore_sel;
+  logic                         save_we;
+  logic       [ NUM_CHAINS-1:0] save_word;
+  logic       [ NUM_CHAINS-1:0] restore_word;
+
   // ==========================================================================
   // Access: registers, configuration record and TAP
   // ==========================================================================
   nsn_acc #(
       .IDCODE        (IDCODE),
       .START_WDOG_RST(START_WDOG_RST),
-      .RUN_WDOG_RST  (RUN_WDOG_RST)
+      .RUN_WDOG_RST  (RUN_WDOG_RST),
+      .IF_TOKEN_RST  (START_WDOG_RST)
   ) u_acc (
       .i_clk           (i_clk),
       .i_rst_n         (rst_n),
@@ -381,7 +412,12 @@ module nsn_top
       .i_ded_addr_vld  (ded_addr_vld),
       .i_ded_addr      (ded_addr),
       .i_sec_event     (sec_event),
-      .i_ded_event     (ded_event)
+      .i_ded_event     (ded_event),
+      .o_if_cfg        (if_cfg),
+      .o_if_clear      (if_clear),
+      .i_if_status     (if_status),
+      .i_if_disable    (if_disable),
+      .i_if_active     (if_active)
   );
 
   // ==========================================================================
@@ -391,7 +427,8 @@ module nsn_top
       .AXI_ID_W    (AXI_ID_W),
       .AXI_ADDR_W  (AXI_ADDR_W),
       .AXI_DATA_W  (AXI_DATA_W),
-      .MAX_OUTSTAND(MAX_OUTSTAND)
+      .MAX_OUTSTAND(MAX_OUTSTAND),
+      .SAVE_DEPTH  (SAVE_DEPTH)
   ) u_kon (
       .i_clk           (i_clk),
       .i_rst_n         (rst_n),
@@ -441,6 +478,27 @@ module nsn_top
       .o_source        (source),
       .o_run_start     (run_start),
       .o_start_refused (start_refused),
+      .i_if_cfg          (if_cfg),
+      .i_if_clear        (if_clear),
+      .o_if_status       (if_status),
+      .o_if_disable      (if_disable),
+      .o_if_active       (if_active),
+      .o_if_mode         (if_mode),
+      .o_seq_resume      (seq_resume),
+      .o_seq_cut         (seq_cut),
+      .i_seq_save_started(save_started),
+      .i_seq_save_shift  (save_shift),
+      .i_seq_slice_done  (slice_done),
+      .i_seq_suspended   (suspended),
+      .o_sav_clear       (sav_clear),
+      .i_crc_equal       (crc_equal),
+      .o_clk_stop        (clk_stop),
+      .o_se_off          (se_off),
+      .i_first_fail_vld  (first_fail_vld),
+      .i_first_fail_idx  (first_fail_idx),
+      .o_if_pass_rail    (o_if_pass_rail),
+      .o_if_fail_rail    (o_if_fail_rail),
+      .o_if_toggle       (o_if_toggle),
       .i_part_awid     (i_part_awid),
       .i_part_awaddr   (i_part_awaddr),
       .i_part_awlen    (i_part_awlen),
@@ -604,7 +662,20 @@ module nsn_top
       .o_scan_en_hold (scan_en_hold),
       .o_pat_load     (pat_load),
       .o_pat_idx      (pat_idx),
-      .o_tester_strobe(o_tester_strobe)
+      .o_tester_strobe(o_tester_strobe),
+      .i_if_mode      (if_mode),
+      .i_slice_len    (if_cfg.slice_len),
+      .i_save_div     (if_cfg.save_div),
+      .i_resume       (seq_resume),
+      .i_cut          (seq_cut),
+      .o_save_started (save_started),
+      .o_save_shift   (save_shift),
+      .o_sample_save  (sample_save),
+      .o_restore_start(restore_start),
+      .o_restore_load (restore_load),
+      .o_restore_sel  (restore_sel),
+      .o_slice_done   (slice_done),
+      .o_suspended    (suspended)
   );
 
   // ==========================================================================
@@ -634,8 +705,29 @@ module nsn_top
       .i_ring    (ring),
       .i_adv     (adv),
       .i_reseed  (reseed),
-      .i_budget  (cfg.budget),
-      .o_chain_si(o_chain_si)
+      .i_budget      (cfg.budget),
+      .i_restore_sel (restore_sel),
+      .i_restore_word(restore_word),
+      .o_chain_si    (o_chain_si)
+  );
+
+  // ==========================================================================
+  // Save buffer
+  // ==========================================================================
+  nsn_sav #(
+      .SAVE_DEPTH(SAVE_DEPTH)
+  ) u_sav (
+      .i_clk          (i_clk),
+      .i_rst_n        (rst_n),
+      .i_clear        (sav_clear),
+      .i_we           (save_we),
+      .i_wdata        (save_word),
+      .i_restore_start(restore_start),
+      .i_restore_load (restore_load),
+      .o_restore_word (restore_word),
+      .o_crc_wr       (crc_wr),
+      .o_crc_rd       (crc_rd),
+      .o_crc_equal    (crc_equal)
   );
 
   // ==========================================================================
@@ -663,7 +755,10 @@ module nsn_top
       .i_mask_code_hi(mask_code_hi),
       .o_beat_valid  (beat_valid),
       .o_beat        (beat),
-      .o_tester_so   (o_tester_so)
+      .o_tester_so   (o_tester_so),
+      .i_sample_save (sample_save),
+      .o_save_we     (save_we),
+      .o_save_word   (save_word)
   );
 
   // Run results clear when the run is accepted, so a run that never reaches
@@ -709,15 +804,14 @@ module nsn_top
         .i_cap_start(cap_start),
         .i_cap_pulse(cap_pulse),
         .i_abort    (cap_abort),
+        .i_stop     (clk_stop),
+        .i_se_hold  (scan_en_hold),
+        .i_se_off   (se_off),
         .o_cap_done (cap_done[d]),
-        .o_scan_en  (occ_scan_en[d]),
+        .o_scan_en  (o_scan_en[d]),
         .o_cut_clk  (o_cut_clk[d])
     );
   end
-
-  // A compression window keeps scan enable low past post_settle until the
-  // load advance, which sits on the shift-period grid.
-  assign o_scan_en = occ_scan_en & ~{NUM_DOMAINS{scan_en_hold}};
 
   // ==========================================================================
   // Test points and X-bounding
@@ -727,6 +821,7 @@ module nsn_top
       .i_rst_n    (rst_n),
       .i_cfg      (cfg),
       .i_test_mode(test_mode),
+      .i_hold     (if_mode),
       .i_pat_load (pat_load),
       .i_pat_idx  (pat_idx),
       .i_ring     (ring),

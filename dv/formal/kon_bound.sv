@@ -123,6 +123,27 @@ module kon_bound
       .o_source        (),
       .o_run_start     (run_start),
       .o_start_refused (),
+      .i_if_cfg          ('0),
+      .i_if_clear        (1'b0),
+      .o_if_status       (),
+      .o_if_disable      (),
+      .o_if_active       (),
+      .o_if_mode         (),
+      .o_seq_resume      (),
+      .o_seq_cut         (),
+      .i_seq_save_started(1'b0),
+      .i_seq_save_shift  (1'b0),
+      .i_seq_slice_done  (1'b0),
+      .i_seq_suspended   (1'b0),
+      .o_sav_clear       (),
+      .i_crc_equal       (1'b1),
+      .o_clk_stop        (),
+      .o_se_off          (),
+      .i_first_fail_vld  (1'b0),
+      .i_first_fail_idx  ('0),
+      .o_if_pass_rail    (),
+      .o_if_fail_rail    (),
+      .o_if_toggle       (),
       .i_part_awid     (1'b0),
       .i_part_awaddr   (4'd0),
       .i_part_awlen    (8'd0),
@@ -358,6 +379,11 @@ module kon_bound
               || (busy_q && rst_n_q && age_t'(run_wdog_q) == run_limit_r));
       // No run state can outlast its remaining watchdog, grace and hold.
       assert (!(waiting && !done) || finish <= deadline);
+      // In-field testing stays off, so the slice manager stays at rest.
+      assert (u_kon.u_slice.state_r == 4'd0);
+      assert (!u_kon.if_part_hold && !u_kon.if_part_rst && !u_kon.if_pwr_req);
+      assert (!u_kon.if_test_mode && !u_kon.o_clk_stop && !u_kon.o_se_off);
+      assert (!u_kon.if_run_start && !u_kon.if_seq_start && !u_kon.o_seq_resume);
     end
   end
 

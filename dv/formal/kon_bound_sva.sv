@@ -7,7 +7,8 @@ module kon_bound_sva
 #(
     parameter int unsigned EXTRA_CYCLES = 64,
     parameter int unsigned WDOG_LIMIT   = 200,
-    parameter int unsigned HOLD_LIMIT   = 8
+    parameter int unsigned HOLD_LIMIT   = 8,
+    parameter int unsigned SAVE_DEPTH   = 1024
 ) (
     input logic               i_clk,
     input logic               i_rst_n,
@@ -21,7 +22,12 @@ module kon_bound_sva
     input logic [ WDOG_W-1:0] wdog_left_r,
     input logic               wdog_fired_r,
     input logic [        5:0] grace_r,
-    input logic [CNT16_W-1:0] hold_r
+    input logic [CNT16_W-1:0] hold_r,
+    // in-field slice
+    input if_cfg_t            i_if_cfg,
+    input logic               i_pwr_gnt,
+    input logic               if_pwr_req,
+    input logic               if_part_hold
 );
 
   // The simulator needs no narrow sums, so the age is as wide as the sum
@@ -170,20 +176,81 @@ module kon_bound_sva
   a_finish_in_time :
   assert property (armed_r && waiting && !o_done |-> finish <= deadline);
 
+  // ==========================================================================
+  // In-field slice hold
+  // ==========================================================================
+  // A slice holds the token and the partition from its request to its
+  // fence opening. The wait for the grant ends by IF_TOKEN_LIMIT. From the
+  // grant, the slice watchdog ends the drain and the slice, a cut slice
+  // that the sequencer does not end is given up after 16 x SAVE_DEPTH +
+  // 1,024 cycles, and the exit adds post_settle and part_rst_cycles.
+  localparam int unsigned SLICE_FORCE = 16 * SAVE_DEPTH + 1024;
+  localparam int unsigned SLICE_EXTRA = 64;
+
+  logic        slice_armed_r;
+  logic        granted_r;
+  span_t       req_age_r;
+  span_t       gnt_age_r;
+  span_t       token_limit_r;
+  span_t       slice_limit_r;
+  span_t       exit_limit_r;
+  span_t       exit_now;
+
+  assign exit_now = span_t'(i_cfg.post_settle) + span_t'(i_cfg.part_rst_cycles) + span_t'(2);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !if_part_hold) begin
+      slice_armed_r <= i_rst_n;
+      granted_r     <= 1'b0;
+      req_age_r     <= '0;
+      gnt_age_r     <= '0;
+      token_limit_r <= span_t'(i_if_cfg.token_limit);
+      slice_limit_r <= span_t'(i_if_cfg.slice_limit);
+      exit_limit_r  <= exit_now;
+    end else begin
+      if (req_age_r != '1) begin
+        req_age_r <= req_age_r + span_t'(1);
+      end
+      if (granted_r && (gnt_age_r != '1)) begin
+        gnt_age_r <= gnt_age_r + span_t'(1);
+      end
+      if (if_pwr_req && i_pwr_gnt) begin
+        granted_r <= 1'b1;
+      end
+      if (exit_now > exit_limit_r) begin
+        exit_limit_r <= exit_now;
+      end
+    end
+  end
+
+  a_slice_token_wait :
+  assert property (slice_armed_r && if_part_hold && !granted_r |->
+    req_age_r <= token_limit_r + span_t'(4));
+
+  a_slice_hold :
+  assert property (slice_armed_r && if_part_hold && granted_r |->
+    gnt_age_r <= slice_limit_r + span_t'(SLICE_FORCE) + exit_limit_r + span_t'(SLICE_EXTRA));
+
 endmodule
 
-bind nsn_kon kon_bound_sva u_kon_bound_sva (
+bind nsn_kon kon_bound_sva #(
+    .SAVE_DEPTH(SAVE_DEPTH)
+) u_kon_bound_sva (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
     .i_cfg       (i_cfg),
     .i_start_wdog(i_start_wdog),
     .i_run_wdog  (i_run_wdog),
-    .o_run_start (o_run_start),
+    .o_run_start (run_start_r),
     .o_busy      (o_busy),
     .o_done      (o_done),
     .state_r     (state_r),
     .wdog_left_r (wdog_left_r),
     .wdog_fired_r(wdog_fired_r),
     .grace_r     (grace_r),
-    .hold_r      (hold_r)
+    .hold_r      (hold_r),
+    .i_if_cfg    (i_if_cfg),
+    .i_pwr_gnt   (i_pwr_gnt),
+    .if_pwr_req  (if_pwr_req),
+    .if_part_hold(if_part_hold)
 );

@@ -6,8 +6,12 @@ module tb_kon_bound_sva;
   import nsn_pkg::*;
 
   localparam int unsigned RUNS = 300;
-  localparam int unsigned MAX_CYCLES = 400_000;
+  localparam int unsigned MAX_CYCLES = 1_200_000;
   localparam int unsigned RUN_TIMEOUT = 2_000;
+  localparam int unsigned SAVE_DEPTH = 16;
+  localparam int unsigned IF_RUNS = 60;
+  localparam int unsigned IF_RUN_CYCLES = 3_000;
+  localparam int unsigned IF_END_TIMEOUT = 8_000;
 
   logic              clk = 1'b0;
   logic              rst_n;
@@ -40,6 +44,32 @@ module tb_kon_bound_sva;
   logic              done;
   logic              busy;
   logic              part_awvalid;
+  logic              seq_abort;
+
+  // in-field
+  if_cfg_t           if_cfg;
+  logic              if_enable;
+  logic              if_clear;
+  if_cfg_t           if_cfg_in;
+  logic              if_disable;
+  logic              if_active;
+  logic              if_mode;
+  logic              seq_resume;
+  logic              seq_cut;
+  logic              save_started;
+  logic              slice_done;
+  logic              suspended;
+  logic              crc_equal;
+  logic              run_start;
+  logic              if_pass_rail;
+  logic              if_fail_rail;
+  logic              ifs_done;
+  logic              save_shift;
+
+  always_comb begin
+    if_cfg_in        = if_cfg;
+    if_cfg_in.enable = if_enable;
+  end
   logic              part_awready;
   logic              ic_awready;
 
@@ -54,7 +84,8 @@ module tb_kon_bound_sva;
       .AXI_ID_W    (1),
       .AXI_ADDR_W  (4),
       .AXI_DATA_W  (8),
-      .MAX_OUTSTAND(2)
+      .MAX_OUTSTAND(2),
+      .SAVE_DEPTH  (SAVE_DEPTH)
   ) u_kon (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
@@ -79,10 +110,10 @@ module tb_kon_bound_sva;
       .i_desc_ded      (desc_ded),
       .i_stream_ded    (stream_ded),
       .o_seq_start     (seq_start),
-      .o_seq_abort     (),
+      .o_seq_abort     (seq_abort),
       .o_div           (),
       .i_seq_shift_edge(seq_shift_edge),
-      .i_seq_done      (seq_done),
+      .i_seq_done      (seq_done || ifs_done),
       .i_seq_aborted   (seq_aborted),
       .o_ckpt_cmp_en   (),
       .o_final_cmp_en  (),
@@ -102,8 +133,29 @@ module tb_kon_bound_sva;
       .o_reason        (),
       .o_state         (),
       .o_source        (),
-      .o_run_start     (),
+      .o_run_start     (run_start),
       .o_start_refused (),
+      .i_if_cfg          (if_cfg_in),
+      .i_if_clear        (if_clear),
+      .o_if_status       (),
+      .o_if_disable      (if_disable),
+      .o_if_active       (if_active),
+      .o_if_mode         (if_mode),
+      .o_seq_resume      (seq_resume),
+      .o_seq_cut         (seq_cut),
+      .i_seq_save_started(save_started),
+      .i_seq_save_shift  (save_shift),
+      .i_seq_slice_done  (slice_done),
+      .i_seq_suspended   (suspended),
+      .o_sav_clear       (),
+      .i_crc_equal       (crc_equal),
+      .o_clk_stop        (),
+      .o_se_off          (),
+      .i_first_fail_vld  (1'b0),
+      .i_first_fail_idx  ('0),
+      .o_if_pass_rail    (if_pass_rail),
+      .o_if_fail_rail    (if_fail_rail),
+      .o_if_toggle       (if_toggle),
       .i_part_awid     (1'b0),
       .i_part_awaddr   (4'd0),
       .i_part_awlen    (8'd0),
@@ -189,10 +241,23 @@ module tb_kon_bound_sva;
   int unsigned seq_done_rate;
   int unsigned desc_rate;
   int unsigned abort_rate;
+  int unsigned save_rate;
+  int unsigned slice_rate;
+  int unsigned final_rate;
+  logic        ifs_run_r;
+  logic        ifs_abort_r;
   logic        aw_stuck;
   logic        seq_running_r;
   int unsigned cycles = 0;
   int unsigned verdicts = 0;
+  int unsigned if_runs = 0;
+  int unsigned if_slices = 0;
+  int unsigned if_holds = 0;
+  int unsigned if_cuts = 0;
+  logic        if_toggle;
+  logic        toggle_q;
+  logic        hold_q;
+  logic        cut_q;
   logic        done_q;
 
   function automatic logic chance(input int unsigned rate);
@@ -202,6 +267,18 @@ module tb_kon_bound_sva;
   always_ff @(posedge clk) begin
     cycles <= cycles + 1;
     done_q <= done;
+    toggle_q <= if_toggle;
+    hold_q   <= u_kon.if_part_hold;
+    cut_q    <= seq_cut;
+    if (rst_n && (if_toggle != toggle_q)) begin
+      if_slices <= if_slices + 1;
+    end
+    if (u_kon.if_part_hold && !hold_q) begin
+      if_holds <= if_holds + 1;
+    end
+    if (seq_cut && !cut_q) begin
+      if_cuts <= if_cuts + 1;
+    end
     if (done && !done_q) begin
       verdicts <= verdicts + 1;
     end
@@ -218,6 +295,54 @@ module tb_kon_bound_sva;
       seq_running_r <= 1'b1;
     end else if (seq_done) begin
       seq_running_r <= 1'b0;
+    end
+  end
+
+  // In-field sequencer: the save starts at random unless an abort is seen
+  // in the same cycle, then the slice ends at random, or never.
+  always_ff @(posedge clk) begin
+    if (!rst_n || run_start) begin
+      ifs_run_r    <= 1'b0;
+      ifs_abort_r  <= 1'b0;
+      ifs_done     <= 1'b0;
+      save_started <= 1'b0;
+      slice_done   <= 1'b0;
+      suspended    <= 1'b0;
+    end else begin
+      ifs_done   <= 1'b0;
+      slice_done <= 1'b0;
+      if (if_mode && (seq_start || seq_resume)) begin
+        ifs_run_r    <= 1'b1;
+        ifs_abort_r  <= 1'b0;
+        save_started <= 1'b0;
+        suspended    <= 1'b0;
+      end else if (ifs_run_r) begin
+        if (ifs_abort_r || (seq_abort && !save_started)) begin
+          ifs_abort_r <= 1'b1;
+          if (chance(30)) begin
+            ifs_run_r <= 1'b0;
+            ifs_done  <= 1'b1;
+          end
+        end else if (!save_started) begin
+          save_started <= chance(save_rate);
+        end else if (chance(seq_cut ? slice_rate * 4 : slice_rate)) begin
+          ifs_run_r  <= 1'b0;
+          slice_done <= 1'b1;
+          if (chance(final_rate)) begin
+            ifs_done <= 1'b1;
+          end else begin
+            suspended <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      if_enable = 1'b0;
+    end else if (if_disable) begin
+      if_enable = 1'b0;
     end
   end
 
@@ -243,6 +368,9 @@ module tb_kon_bound_sva;
       reg_abort      <= chance(abort_rate);
       tap_abort      <= chance(abort_rate) && chance(20);
       sm_abort       <= chance(abort_rate) ? !sm_abort : sm_abort;
+      crc_equal      <= !(chance(1) && chance(20));
+      save_shift     <= save_started && chance(50);
+      if_clear       <= chance(1);
       ic_awready     <= !aw_stuck || chance(30);
       if (part_awvalid && part_awready) begin
         part_awvalid <= 1'b0;
@@ -264,6 +392,9 @@ module tb_kon_bound_sva;
     desc_rate     = ($urandom_range(0, 4) == 0) ? 0 : $urandom_range(5, 50);
     abort_rate    = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 3) : 0;
     aw_stuck      = ($urandom_range(0, 4) == 0);
+    save_rate     = $urandom_range(1, 40);
+    slice_rate    = ($urandom_range(0, 5) == 0) ? 0 : $urandom_range(1, 10);
+    final_rate    = $urandom_range(0, 30);
   endtask
 
   initial begin
@@ -283,6 +414,8 @@ module tb_kon_bound_sva;
     pwr_gnt      = 1'b0;
     part_awvalid = 1'b0;
     golden_en    = 1'b0;
+    if_cfg       = '0;
+    if_enable    = 1'b0;
     pick_environment();
     step(4);
     rst_n     = 1'b1;
@@ -362,9 +495,73 @@ module tb_kon_bound_sva;
       step($urandom_range(2, 20));
     end
 
+    // In-field sessions in random environments, each ended by software at
+    // the latest. Key-on starts are refused while enabled.
+    for (int r = 0; r < IF_RUNS; r++) begin
+      pick_environment();
+      abort_rate          = ($urandom_range(0, 3) == 0) ? 1 : 0;
+      if_cfg.period       = 32'($urandom_range(0, 300));
+      if_cfg.token_limit  = 32'($urandom_range(0, 100));
+      if_cfg.drain_limit  = 32'($urandom_range(0, 100));
+      if_cfg.miss_limit   = 8'($urandom_range(0, 6));
+      if_cfg.slice_limit  = 32'($urandom_range(0, 400));
+      cfg.post_settle     = 4'($urandom_range(0, 15));
+      cfg.part_rst_cycles = 16'($urandom_range(0, 8));
+      cfg.soft_shifts     = 16'($urandom_range(0, 4));
+      cfg.shift_len       = 11'($urandom_range(1, SAVE_DEPTH + 2));
+      cfg.comp_mode       = ($urandom_range(0, 9) == 0);
+      if (aw_stuck) begin
+        part_awvalid = 1'b1;
+      end
+      step($urandom_range(1, 4));
+      if_enable = 1'b1;
+      waited    = 0;
+      while (if_enable && waited < IF_RUN_CYCLES) begin
+        step(1);
+        waited++;
+        if ($urandom_range(0, 499) == 0) begin
+          reg_start = 1'b1;
+          step(1);
+          reg_start = 1'b0;
+        end
+        if ($urandom_range(0, 1999) == 0) begin
+          axi_rst_n = 1'b0;
+          step(2);
+          axi_rst_n = 1'b1;
+        end
+        if ($urandom_range(0, 9999) == 0) begin
+          rst_n = 1'b0;
+          step(2);
+          rst_n = 1'b1;
+        end
+        if (aw_stuck && $urandom_range(0, 299) == 0) begin
+          part_awvalid = 1'b0;
+        end
+      end
+      if_enable = 1'b0;
+      waited    = 0;
+      while ((if_active || u_kon.if_part_hold) && waited < IF_END_TIMEOUT) begin
+        step(1);
+        waited++;
+      end
+      if (if_active || u_kon.if_part_hold || busy) begin
+        $error("FAIL: in-field testing not ended %0d cycles after the disable", waited);
+      end
+      if (if_pass_rail || !if_fail_rail) begin
+        $error("FAIL: in-field rails not at rest after the end");
+      end
+      if_runs++;
+      part_awvalid = 1'b0;
+      axi_rst_n    = 1'b0;
+      step(2);
+      axi_rst_n = 1'b1;
+      step($urandom_range(20, 60));
+    end
+
     step(4);
-    $display("runs %0d, verdicts %0d, cycles %0d", RUNS, verdicts, cycles);
-    if (verdicts < RUNS * 9 / 10) begin
+    $display("runs %0d, verdicts %0d, in-field runs %0d, slices %0d of %0d started, %0d cut, cycles %0d",
+             RUNS, verdicts, if_runs, if_slices, if_holds, if_cuts, cycles);
+    if (verdicts < RUNS * 9 / 10 || if_runs != IF_RUNS) begin
       $error("FAIL: too few verdicts");
     end else begin
       $display("PASS");

@@ -10,10 +10,11 @@ module tb_nsn_kon;
   localparam int unsigned ID_W = 4;
   localparam int unsigned ADDR_W = 32;
   localparam int unsigned DATA_W = 64;
-  localparam int unsigned WATCHDOG = 400_000;
+  localparam int unsigned WATCHDOG = 600_000;
   localparam int unsigned RUN_LIMIT = 20_000;
   localparam int unsigned SHIFTS = 30;  // shift edges of a complete run
   localparam int unsigned ABORT_LIMIT = 60;  // abort to verdict, with a 16-cycle hold
+  localparam int unsigned SAVE_DEPTH = 64;
 
   localparam logic [2:0] ST_IDLE = 3'd0;
   localparam logic [2:0] ST_FENCE = 3'd1;
@@ -77,6 +78,37 @@ module tb_nsn_kon;
   logic                      run_start;
   logic                      start_refused;
 
+  // in-field
+  if_cfg_t                   if_cfg;
+  logic                      if_clear;
+  if_status_t                if_status;
+  logic                      if_disable;
+  logic                      if_active;
+  logic                      if_mode;
+  logic                      seq_resume;
+  logic                      seq_cut;
+  logic                      seq_save_started;
+  logic                      seq_save_shift;
+  logic                      seq_slice_done;
+  logic                      seq_suspended;
+  logic                      sav_clear;
+  logic                      crc_equal;
+  logic                      clk_stop;
+  logic                      se_off;
+  logic                      first_fail_vld;
+  logic       [ CNT16_W-1:0] first_fail_idx;
+  logic                      if_pass_rail;
+  logic                      if_fail_rail;
+  logic                      if_toggle;
+  if_cfg_t                   if_cfg_in;
+  bit                        if_enable;
+  logic                      ifm_shift_edge;
+  logic                      ifm_done;
+  logic                      ifm_aborted;
+  logic                      ifm_final_done;
+  logic                      ifm_final_pass;
+  logic                      ifm_ckpt_fail;
+
   // partition port: idle except one read used to hold the fence open
   logic                      part_arvalid;
   logic                      part_arready;
@@ -130,7 +162,9 @@ module tb_nsn_kon;
       .o_q    ({pwr_good, sm_start, sm_abort, pwr_gnt})
   );
 
-  nsn_kon u_dut (
+  nsn_kon #(
+      .SAVE_DEPTH(SAVE_DEPTH)
+  ) u_dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_axi_rst_n     (axi_rst_n),
@@ -156,14 +190,14 @@ module tb_nsn_kon;
       .o_seq_start     (seq_start),
       .o_seq_abort     (seq_abort),
       .o_div           (div),
-      .i_seq_shift_edge(seq_shift_edge),
-      .i_seq_done      (seq_done),
-      .i_seq_aborted   (seq_aborted),
+      .i_seq_shift_edge(seq_shift_edge || ifm_shift_edge),
+      .i_seq_done      (seq_done || ifm_done),
+      .i_seq_aborted   (seq_aborted || ifm_aborted),
       .o_ckpt_cmp_en   (ckpt_cmp_en),
       .o_final_cmp_en  (final_cmp_en),
-      .i_final_done    (final_done),
-      .i_final_pass    (final_pass),
-      .i_ckpt_fail     (ckpt_fail),
+      .i_final_done    (final_done || ifm_final_done),
+      .i_final_pass    (final_pass || ifm_final_pass),
+      .i_ckpt_fail     (ckpt_fail || ifm_ckpt_fail),
       .i_golden_en     (golden_en),
       .o_pwr_req       (pwr_req),
       .i_pwr_gnt       (pwr_gnt),
@@ -179,6 +213,27 @@ module tb_nsn_kon;
       .o_source        (source),
       .o_run_start     (run_start),
       .o_start_refused (start_refused),
+      .i_if_cfg          (if_cfg_in),
+      .i_if_clear        (if_clear),
+      .o_if_status       (if_status),
+      .o_if_disable      (if_disable),
+      .o_if_active       (if_active),
+      .o_if_mode         (if_mode),
+      .o_seq_resume      (seq_resume),
+      .o_seq_cut         (seq_cut),
+      .i_seq_save_started(seq_save_started),
+      .i_seq_save_shift  (seq_save_shift),
+      .i_seq_slice_done  (seq_slice_done),
+      .i_seq_suspended   (seq_suspended),
+      .o_sav_clear       (sav_clear),
+      .i_crc_equal       (crc_equal),
+      .o_clk_stop        (clk_stop),
+      .o_se_off          (se_off),
+      .i_first_fail_vld  (first_fail_vld),
+      .i_first_fail_idx  (first_fail_idx),
+      .o_if_pass_rail    (if_pass_rail),
+      .o_if_fail_rail    (if_fail_rail),
+      .o_if_toggle       (if_toggle),
       .i_part_awid     ('0),
       .i_part_awaddr   ('0),
       .i_part_awlen    ('0),
@@ -380,7 +435,7 @@ module tb_nsn_kon;
     end
     if (!rst_n || !test_mode) begin
       seq_running = 1'b0;
-    end else if (seq_start) begin
+    end else if (seq_start && !if_mode) begin
       seq_running = 1'b1;
       seq_pos     = 0;
       seq_edges   = 0;
@@ -477,6 +532,404 @@ module tb_nsn_kon;
   end
 
   // ==========================================================================
+  // In-field responders
+  // ==========================================================================
+  // The register bank keeps IF_CTRL.ENABLE: set by a test, cleared by the
+  // disable pulse, a test's disable write or the block reset.
+  bit          en_set_req;
+  bit          en_clr_req;
+
+  always_comb begin
+    if_cfg_in        = if_cfg;
+    if_cfg_in.enable = if_enable;
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      if_enable = 1'b0;
+    end else if (en_clr_req) begin
+      if_enable  = 1'b0;
+      en_clr_req = 1'b0;
+    end else if (if_disable) begin
+      if_enable = 1'b0;
+    end else if (en_set_req) begin
+      if_enable  = 1'b1;
+      en_set_req = 1'b0;
+    end
+  end
+
+  // Slice sequencer: settle, save shift at the save divide, pattern shift
+  // edges at the divide of the manager, restore shift, compare, slice done,
+  // then suspended. It runs 1 ns after the falling edge, so an abort the
+  // manager decides in this cycle is seen before a save pulse is issued.
+  localparam int unsigned IFM_IDLE = 0;
+  localparam int unsigned IFM_SETTLE = 1;
+  localparam int unsigned IFM_SAVE = 2;
+  localparam int unsigned IFM_PAT = 3;
+  localparam int unsigned IFM_RESTORE = 4;
+  localparam int unsigned IFM_CMP = 5;
+  localparam int unsigned IFM_ABORT = 6;
+  localparam int unsigned IFM_L = 4;
+
+  int unsigned ifm_state;
+  int unsigned ifm_pos;
+  int unsigned ifm_n;
+  int unsigned ifm_edges;
+  int unsigned ifm_wait;
+  int unsigned ifm_slice;  // slice of the session
+  int unsigned ifm_pat_edges;  // pattern shift edges of a slice
+  int unsigned ifm_slices;  // slices of a session
+  int          ifm_fail_slice;  // slice of the session with a checkpoint fail, -1 none
+  int          ifm_crc_slice;  // slice whose CRCs differ, -1 none
+  bit          ifm_final_ok;
+  bit          ifm_hang_abort;  // ignores an abort
+  bit          ifm_hang_cut;  // ignores a cut and never ends the slice
+  bit          ifm_cut_seen;
+  int unsigned ifm_save_edges;
+  int unsigned ifm_restore_edges;
+  int unsigned ifm_starts;
+  int unsigned ifm_resumes;
+  int unsigned ifm_aborts;
+  int unsigned ifm_edge_n     [$];
+
+  function automatic int unsigned save_n();
+    unique case (if_cfg.save_div)
+      DIV_4:   return 4;
+      DIV_8:   return 8;
+      default: return 2;
+    endcase
+  endfunction
+
+  always @(negedge clk) begin
+    #1;
+    ifm_shift_edge <= 1'b0;
+    ifm_done       <= 1'b0;
+    ifm_aborted    <= 1'b0;
+    ifm_final_done <= 1'b0;
+    ifm_final_pass <= 1'b0;
+    seq_slice_done <= 1'b0;
+    if (!rst_n || run_start) begin
+      ifm_state = IFM_IDLE;
+      ifm_slice = 0;
+      seq_suspended    <= 1'b0;
+      seq_save_started <= 1'b0;
+      seq_save_shift   <= 1'b0;
+      ifm_ckpt_fail    <= 1'b0;
+      first_fail_vld   <= 1'b0;
+      crc_equal        <= 1'b1;
+    end else if ((seq_start || seq_resume) && if_mode) begin
+      if (!test_mode || !clk_stop) begin
+        fail("sequencer started without test mode and stopped clocks");
+      end
+      if (seq_resume && !seq_suspended) begin
+        fail("resume while not suspended");
+      end
+      if (seq_start && seq_suspended) begin
+        fail("start while suspended");
+      end
+      if (seq_start) begin
+        ifm_starts++;
+      end else begin
+        ifm_resumes++;
+      end
+      ifm_state = IFM_SETTLE;
+      ifm_wait  = 3;
+      ifm_edges = 0;
+      ifm_pos   = 0;
+      ifm_cut_seen = 1'b0;
+      ifm_save_edges = 0;
+      ifm_restore_edges = 0;
+      ifm_edge_n.delete();
+      seq_save_started <= 1'b0;
+      crc_equal        <= 1'b1;
+    end else begin
+      if (seq_abort && seq_save_started) begin
+        fail("abort after the point of no return");
+      end
+      if (seq_cut && !seq_save_started) begin
+        fail("cut before the point of no return");
+      end
+      if (seq_abort && !ifm_hang_abort && (ifm_state inside {IFM_SETTLE, IFM_SAVE})) begin
+        ifm_state = IFM_ABORT;
+        ifm_wait  = 2;
+        ifm_aborts++;
+      end
+      if (seq_cut && !ifm_hang_cut) begin
+        ifm_cut_seen = 1'b1;
+      end
+      unique case (ifm_state)
+        IFM_SETTLE: begin
+          seq_suspended <= 1'b0;
+          if (ifm_wait == 0) begin
+            ifm_state = IFM_SAVE;
+            ifm_pos   = 0;
+            ifm_edges = 0;
+            seq_save_shift <= 1'b1;
+          end else begin
+            ifm_wait--;
+          end
+        end
+        IFM_SAVE: begin
+          ifm_pos++;
+          if (ifm_pos >= save_n() && !seq_abort) begin
+            ifm_shift_edge <= 1'b1;
+            seq_save_started <= 1'b1;
+            ifm_save_edges++;
+            ifm_edges++;
+            ifm_pos = 0;
+            if (ifm_edges == IFM_L) begin
+              ifm_state = IFM_PAT;
+              ifm_edges = 0;
+            end
+          end
+        end
+        IFM_PAT: begin
+          seq_save_shift <= 1'b0;
+          if (ifm_pos == 0 && (ifm_edges == ifm_pat_edges || ifm_cut_seen)) begin
+            ifm_state = IFM_RESTORE;
+            ifm_edges = 0;
+            seq_save_shift <= 1'b1;
+          end else begin
+            if (ifm_pos == 0) begin
+              ifm_n = 2 ** (int'(div) + 1);
+            end
+            ifm_pos++;
+            if (ifm_pos == ifm_n) begin
+              ifm_shift_edge <= 1'b1;
+              ifm_edge_n.push_back(ifm_n);
+              ifm_edges++;
+              ifm_pos = 0;
+            end
+          end
+        end
+        IFM_RESTORE: begin
+          ifm_pos++;
+          if (ifm_pos >= save_n()) begin
+            ifm_shift_edge <= 1'b1;
+            ifm_restore_edges++;
+            ifm_edges++;
+            ifm_pos = 0;
+            if (ifm_edges == IFM_L) begin
+              ifm_state = IFM_CMP;
+              ifm_wait  = 2;
+              if (int'(ifm_slice) == ifm_crc_slice) begin
+                crc_equal <= 1'b0;
+              end
+            end
+          end
+        end
+        IFM_CMP: begin
+          seq_save_shift <= 1'b0;
+          if (ifm_wait == 2) begin
+            if (int'(ifm_slice) == ifm_fail_slice) begin
+              ifm_ckpt_fail  <= 1'b1;
+              first_fail_vld <= 1'b1;
+              first_fail_idx <= CNT16_W'(ifm_slice + 1);
+            end
+            if (ifm_slice + 1 == ifm_slices && !ifm_cut_seen) begin
+              ifm_final_done <= 1'b1;
+              ifm_final_pass <= ifm_final_ok;
+            end
+          end
+          if (ifm_wait == 0) begin
+            seq_slice_done <= 1'b1;
+            if (ifm_slice + 1 == ifm_slices && !ifm_cut_seen) begin
+              ifm_done  <= 1'b1;
+              ifm_slice = 0;
+              ifm_state = IFM_IDLE;
+            end else begin
+              ifm_slice++;
+              ifm_state = IFM_IDLE;
+              seq_suspended <= 1'b1;
+            end
+          end else begin
+            ifm_wait--;
+          end
+        end
+        IFM_ABORT: begin
+          seq_save_shift <= 1'b0;
+          if (ifm_wait == 0) begin
+            ifm_done    <= 1'b1;
+            ifm_aborted <= 1'b1;
+            ifm_state = IFM_IDLE;
+            seq_suspended <= 1'b0;
+          end else begin
+            ifm_wait--;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Slice monitor
+  // ==========================================================================
+  // Cycle stamps of the last slice, from its token request to its release,
+  // taken 2 ns after the falling edge. -1 marks an event not seen.
+  int          t_req;
+  int          t_ack;
+  int          t_stop;
+  int          t_tm_up;
+  int          t_go;
+  int          t_sdone;
+  int          t_seoff;
+  int          t_tm_dn;
+  int          t_resume;
+  int          t_open;
+  int          t_rel;
+  int          t_rst;
+  int          last_req;
+  int          prev_req;
+  int unsigned rst_slice;  // partition reset cycles from the request to the release
+  int unsigned rst_stopped;  // of them with the clocks stopped
+  int unsigned slices_seen;
+  int unsigned disables;
+  int unsigned sav_clears;
+  bit          in_rec;
+  bit          m_req_d;
+  bit          m_ack_d;
+  bit          m_stop_d;
+  bit          m_tm_d;
+  bit          m_se_d;
+  bit          m_toggle_d;
+  int unsigned toggles;
+  int unsigned post_settle_n;
+
+  initial begin
+    in_rec      = 1'b0;
+    slices_seen = 0;
+    disables    = 0;
+    sav_clears  = 0;
+    toggles     = 0;
+    last_req    = -1;
+    prev_req    = -1;
+    ifm_starts  = 0;
+    ifm_resumes = 0;
+    ifm_aborts  = 0;
+    en_set_req  = 1'b0;
+    en_clr_req  = 1'b0;
+    if_enable   = 1'b0;
+    ifm_state   = IFM_IDLE;
+  end
+
+  always @(negedge clk) begin
+    #2;
+    if (rst_n) begin
+      post_settle_n = (cfg.post_settle == 0) ? 1 : int'(cfg.post_settle);
+      if (if_pass_rail === if_fail_rail) begin
+        fail("in-field rails agree");
+      end
+      if (if_pass_rail && !if_active) begin
+        fail("in-field pass rail outside a session");
+      end
+      if (if_disable) begin
+        disables++;
+      end
+      if (sav_clear) begin
+        sav_clears++;
+      end
+      if (if_toggle !== m_toggle_d) begin
+        toggles++;
+      end
+      if (pwr_req && !m_req_d && if_active) begin
+        in_rec      = 1'b1;
+        slices_seen++;
+        prev_req    = last_req;
+        last_req    = int'(cycles);
+        t_req       = int'(cycles);
+        t_ack       = -1;
+        t_stop      = -1;
+        t_tm_up     = -1;
+        t_go        = -1;
+        t_sdone     = -1;
+        t_seoff     = -1;
+        t_tm_dn     = -1;
+        t_resume    = -1;
+        t_open      = -1;
+        t_rel       = -1;
+        t_rst       = -1;
+        rst_slice   = 0;
+        rst_stopped = 0;
+      end
+      if (in_rec) begin
+        if (u_dut.fence_ack && !m_ack_d) begin
+          t_ack = int'(cycles);
+        end
+        if (clk_stop && !m_stop_d) begin
+          t_stop = int'(cycles);
+          if (!u_dut.fence_ack) begin
+            fail("clocks stopped with the fence not acknowledged");
+          end
+        end
+        if (test_mode && !m_tm_d) begin
+          t_tm_up = int'(cycles);
+          if (!clk_stop || t_stop < 0 || t_stop >= t_tm_up) begin
+            fail("test mode rose before a cycle with the clocks stopped");
+          end
+        end
+        if (seq_start || seq_resume) begin
+          t_go = int'(cycles);
+        end
+        if (seq_slice_done) begin
+          t_sdone = int'(cycles);
+        end
+        if (se_off && !m_se_d) begin
+          t_seoff = int'(cycles);
+        end
+        if (!test_mode && m_tm_d) begin
+          t_tm_dn = int'(cycles);
+          if (!clk_stop) begin
+            fail("test mode fell with the clocks running");
+          end
+          if (t_sdone >= 0 && (t_seoff < 0 || t_tm_dn - t_seoff < int'(post_settle_n))) begin
+            fail($sformatf("test mode fell %0d cycles after scan enable off, post_settle %0d",
+                           t_tm_dn - t_seoff, post_settle_n));
+          end
+        end
+        if (!clk_stop && m_stop_d) begin
+          t_resume = int'(cycles);
+          if (test_mode) begin
+            fail("clocks resumed in test mode");
+          end
+        end
+        if (!u_dut.fence_ack && m_ack_d) begin
+          t_open = int'(cycles);
+          if (clk_stop) begin
+            fail("fence opened before the clocks resumed");
+          end
+        end
+        if (!part_rst_n) begin
+          rst_slice++;
+          if (t_rst < 0) begin
+            t_rst = int'(cycles);
+          end
+          if (clk_stop) begin
+            rst_stopped++;
+          end
+        end
+        if (!pwr_req && m_req_d) begin
+          t_rel = int'(cycles);
+          if (t_stop >= 0 && t_open < 0) begin
+            fail("token released before the fence opened");
+          end
+        end
+        if (t_rel >= 0 && part_rst_n && !u_dut.fence_ack) begin
+          in_rec = 1'b0;
+        end
+      end
+    end else begin
+      in_rec = 1'b0;
+    end
+    m_req_d    = pwr_req;
+    m_ack_d    = u_dut.fence_ack;
+    m_stop_d   = clk_stop;
+    m_tm_d     = test_mode;
+    m_se_d     = se_off;
+    m_toggle_d = if_toggle;
+  end
+
+  // ==========================================================================
   // Monitors
   // ==========================================================================
   int unsigned        rst_low_len;  // length of the last completed partition reset
@@ -526,7 +979,8 @@ module tb_nsn_kon;
       if (pass_rail && !(done && reason == RSN_NONE)) begin
         fail("pass rail without a passing verdict");
       end
-      if (part_rst_n !== !(u_dut.fence_ack && !test_mode)) begin
+      // a slice overrides the rule from its token request to its fence opening
+      if (!if_status.in_slice && part_rst_n !== !(u_dut.fence_ack && !test_mode)) begin
         fail("partition reset rule broken");
       end
       if (test_mode && !u_dut.fence_ack) begin
@@ -538,8 +992,8 @@ module tb_nsn_kon;
       if (pwr_req && !pwr_req_d && pwr_gnt) begin
         fail("token requested with the grant high");
       end
-      if (busy !== run_active) begin
-        fail("run active differs from busy");
+      if ((busy || if_active) !== run_active) begin
+        fail("run active differs from busy or session");
       end
       if (busy && !part_rst_n && !in_system) begin
         fail("partition held by a run outside the in-system window");
@@ -754,6 +1208,243 @@ module tb_nsn_kon;
   endtask
 
   // ==========================================================================
+  // In-field helpers
+  // ==========================================================================
+  bit      ref_done;
+  bit      ref_pass;
+  reason_e ref_reason;
+  int      entry_cycles;
+  int      exit_cycles;
+
+  task automatic if_defaults();
+    if_cfg             = '0;
+    if_cfg.slice_len   = 4'd1;
+    if_cfg.save_div    = DIV_4;
+    if_cfg.period      = 32'd400;
+    if_cfg.token_limit = 32'd200;
+    if_cfg.drain_limit = 32'd100;
+    if_cfg.miss_limit  = 8'd4;
+    if_cfg.slice_limit = 32'd5_000;
+    ifm_pat_edges      = 12;
+    ifm_slices         = 3;
+    ifm_fail_slice     = -1;
+    ifm_crc_slice      = -1;
+    ifm_final_ok       = 1'b1;
+    ifm_hang_abort     = 1'b0;
+    ifm_hang_cut       = 1'b0;
+    cfg                = make_cfg(DIV_2, 3, 6);
+    cfg.post_settle    = 4'd2;
+  endtask
+
+  // The counters and status start from zero in every case.
+  task automatic begin_if_case(string name);
+    begin_case(name);
+    if_defaults();
+    if_clear <= 1'b1;
+    step();
+    if_clear <= 1'b0;
+    step();
+    toggles     = 0;
+    disables    = 0;
+    slices_seen = 0;
+    sav_clears  = 0;
+    ifm_starts  = 0;
+    ifm_resumes = 0;
+    if (if_active || if_enable) begin
+      fail("in-field testing still on at the case start");
+    end
+  endtask
+
+  task automatic keep_verdict();
+    ref_done   = done;
+    ref_pass   = pass_rail;
+    ref_reason = reason;
+  endtask
+
+  task automatic expect_verdict_kept();
+    if (done !== ref_done || pass_rail !== ref_pass || fail_rail !== !ref_pass
+        || reason !== ref_reason || busy) begin
+      fail("key-on verdict changed by in-field testing");
+    end
+  endtask
+
+  task automatic enable_if();
+    int unsigned k;
+    en_set_req = 1'b1;
+    k = 0;
+    while (!if_active && k < 10) begin
+      step();
+      k++;
+    end
+    if (!if_active) begin
+      fail("session did not start");
+    end
+  endtask
+
+  task automatic disable_if();
+    en_clr_req = 1'b1;
+    step();
+  endtask
+
+  // waits for n more completed slices and the end of the last one's record
+  task automatic wait_slices(int unsigned n, int unsigned limit = 20_000);
+    int unsigned k;
+    int unsigned want;
+    want = if_status.slices + n;
+    k    = 0;
+    while (if_status.slices < want && if_active && k < limit) begin
+      step();
+      k++;
+    end
+    if (if_status.slices < want) begin
+      fail($sformatf("%0d slices, expected %0d", if_status.slices, want));
+    end
+    wait_record();
+  endtask
+
+  task automatic wait_record(int unsigned limit = 1_000);
+    int unsigned k;
+    k = 0;
+    step();
+    while (in_rec && k < limit) begin
+      step();
+      k++;
+    end
+    if (in_rec) begin
+      fail("slice record not closed");
+    end
+  endtask
+
+  task automatic wait_if_end(int unsigned limit = 20_000);
+    int unsigned k;
+    k = 0;
+    while (if_active && k < limit) begin
+      step();
+      k++;
+    end
+    if (if_active) begin
+      fail("in-field testing did not end");
+    end
+    wait_record();
+    step(2);
+  endtask
+
+  task automatic wait_go(int unsigned limit = 2_000);
+    int unsigned k;
+    k = 0;
+    while (!(seq_start || seq_resume) && k < limit) begin
+      step();
+      k++;
+    end
+    if (!(seq_start || seq_resume)) begin
+      fail("no slice start");
+    end
+  endtask
+
+  task automatic wait_req(int unsigned limit = 2_000);
+    int unsigned k;
+    k = 0;
+    while (!pwr_req && k < limit) begin
+      step();
+      k++;
+    end
+    if (!pwr_req) begin
+      fail("no token request");
+    end
+  endtask
+
+  function automatic string stamps();
+    return $sformatf(
+        "req %0d ack %0d stop %0d tm %0d go %0d done %0d se_off %0d tm_off %0d resume %0d open %0d rel %0d rst %0d/%0d",
+        t_req, t_ack, t_stop, t_tm_up, t_go, t_sdone, t_seoff, t_tm_dn, t_resume, t_open, t_rel,
+        t_rst, rst_slice);
+  endfunction
+
+  // entry and exit order of a completed slice
+  task automatic expect_order();
+    if (t_ack < 0 || t_stop < t_ack || t_tm_up <= t_stop || t_go < t_tm_up || t_sdone <= t_go
+        || t_seoff <= t_sdone || t_tm_dn <= t_seoff || t_resume <= t_tm_dn || t_open < t_resume
+        || t_rel < t_open) begin
+      fail({"slice order: ", stamps()});
+    end
+    entry_cycles = t_go - t_ack;
+    exit_cycles  = t_open - t_sdone;
+  endtask
+
+  task automatic expect_pass_slice();
+    expect_order();
+    if (rst_slice != 0) begin
+      fail({"partition reset in a passing slice: ", stamps()});
+    end
+    if (!part_rst_n || u_dut.fence_ack || pwr_req || clk_stop || test_mode || se_off) begin
+      fail("partition not returned after the slice");
+    end
+  endtask
+
+  // The reset rises before the clocks resume and holds part_rst_cycles
+  // (0 as 1) with the clocks running.
+  task automatic expect_fail_slice(int unsigned hold);
+    int unsigned want;
+    want = (hold == 0) ? 1 : hold;
+    expect_order();
+    if (t_rst < 0 || t_rst >= t_resume || t_rst <= t_tm_dn) begin
+      fail({"partition reset not asserted before the resume: ", stamps()});
+    end
+    if (rst_slice - rst_stopped < want || rst_slice > want + 2 || t_open <= t_rst) begin
+      fail($sformatf("partition reset %0d cycles, %0d with clocks stopped, expected %0d: %s",
+                     rst_slice, rst_stopped, want, stamps()));
+    end
+    if (!part_rst_n || u_dut.fence_ack || pwr_req || clk_stop || test_mode) begin
+      fail("partition not released after the failing slice");
+    end
+  endtask
+
+  // skipped before the point of no return: a clock stall at most
+  task automatic expect_skip(bit reached_ack);
+    if (rst_slice != 0) begin
+      fail({"partition reset in a skipped slice: ", stamps()});
+    end
+    if (!reached_ack && (t_ack >= 0 || t_stop >= 0)) begin
+      fail({"skipped slice touched the partition: ", stamps()});
+    end
+    if (t_rel < 0 || pwr_req || clk_stop || test_mode || u_dut.fence_ack) begin
+      fail({"skipped slice not released: ", stamps()});
+    end
+  endtask
+
+  task automatic expect_if_end(reason_e why, bit is_fail, bit hw);
+    if (if_active || if_status.in_slice || if_pass_rail || !if_fail_rail) begin
+      fail("in-field testing not at rest after its end");
+    end
+    if (if_status.last_reason != why || if_status.fail != is_fail) begin
+      fail($sformatf("in-field end %s fail %0b, expected %s fail %0b",
+                     if_status.last_reason.name(), if_status.fail, why.name(), is_fail));
+    end
+    if (if_enable != 1'b0) begin
+      fail("enable still set after the end");
+    end
+    if (hw && disables == 0) begin
+      fail("no hardware disable");
+    end
+  endtask
+
+  task automatic expect_soft_slice(int unsigned soft_count, int unsigned prog = 2);
+    int unsigned want;
+    if (ifm_edge_n.size() != ifm_pat_edges) begin
+      fail($sformatf("%0d pattern edges, expected %0d", ifm_edge_n.size(), ifm_pat_edges));
+    end
+    foreach (ifm_edge_n[k]) begin
+      want = (k >= soft_count) ? prog : (prog > 4) ? prog : 4;
+      if (ifm_edge_n[k] != want) begin
+        fail($sformatf("pattern edge %0d at N = %0d, expected %0d", k, ifm_edge_n[k], want));
+      end
+    end
+    if (ifm_save_edges != IFM_L || ifm_restore_edges != IFM_L) begin
+      fail($sformatf("save %0d and restore %0d edges", ifm_save_edges, ifm_restore_edges));
+    end
+  endtask
+
+  // ==========================================================================
   // Scenarios
   // ==========================================================================
   int unsigned count_before;
@@ -775,6 +1466,15 @@ module tb_nsn_kon;
     tap_abort    = 1'b0;
     part_arvalid = 1'b0;
     ic_rvalid    = 1'b0;
+    if_cfg       = '0;
+    if_clear     = 1'b0;
+    seq_save_started = 1'b0;
+    seq_save_shift   = 1'b0;
+    seq_slice_done   = 1'b0;
+    seq_suspended    = 1'b0;
+    crc_equal        = 1'b1;
+    first_fail_vld   = 1'b0;
+    first_fail_idx   = '0;
     read_req     = 0;
     read_sent    = 0;
     defaults();
@@ -1199,6 +1899,426 @@ module tb_nsn_kon;
 
     begin_case("run after the block reset");
     pulse_reg_start(1'b1);
+    wait_done();
+    expect_verdict(RSN_NONE, SRC_APB);
+
+    // ========================================================================
+    // In-field testing
+    // ========================================================================
+    keep_verdict();
+    if (!ref_done || !ref_pass) begin
+      fail("no passing key-on run before in-field testing");
+    end
+
+    begin_if_case("in-field: passing session and wrap");
+    count_before = fetch_starts;
+    bound        = run_starts;
+    enable_if();
+    if (!in_system || !run_active || !if_mode || if_status.active !== 1'b1) begin
+      fail("session levels not raised");
+    end
+    wait_slices(1);
+    expect_pass_slice();
+    expect_soft_slice(3);
+    $display("tb_nsn_kon: slice entry %0d cycles (acknowledge to sequencer start), exit %0d cycles (slice done to fence open), post_settle %0d",
+             entry_cycles, exit_cycles, cfg.post_settle);
+    if (fetch_starts != count_before + 1 || run_starts != bound + 1 || ifm_starts != 1) begin
+      fail("session start is not one fetch, one run start and one sequencer start");
+    end
+    if (!if_pass_rail || if_fail_rail || toggles != 1 || sav_clears != 1) begin
+      fail("first passing slice not reported");
+    end
+    if (!if_status.result_valid || !if_status.last_pass || if_status.last_reason != RSN_NONE
+        || if_status.slices != 1 || if_status.fail || if_status.in_slice) begin
+      fail("status after the first slice");
+    end
+    wait_slices(1);
+    expect_pass_slice();
+    expect_soft_slice(3);
+    if (ifm_resumes != 1 || last_req - prev_req != int'(if_cfg.period)) begin
+      fail($sformatf("second slice: %0d resumes, %0d cycles after the first",
+                     ifm_resumes, last_req - prev_req));
+    end
+    wait_slices(1);
+    expect_pass_slice();
+    step(3);
+    if (if_status.sessions != 1 || fetch_starts != count_before + 2 || run_starts != bound + 2) begin
+      fail("final slice did not wrap the session at once");
+    end
+    if (!if_pass_rail || toggles != 3) begin
+      fail("rails left pass at the wrap");
+    end
+    wait_slices(1);
+    expect_pass_slice();
+    if (ifm_starts != 2 || last_req - prev_req != int'(if_cfg.period)) begin
+      fail($sformatf("first slice of the next session: %0d starts, %0d cycles after the last",
+                     ifm_starts, last_req - prev_req));
+    end
+    count_before = disables;
+    disable_if();
+    wait_if_end();
+    if (disables != count_before || if_pass_rail || if_status.fail || in_system || run_active) begin
+      fail("software disable between slices");
+    end
+    expect_verdict_kept();
+
+    begin_if_case("in-field: soft start at N = 8 and N = 4");
+    cfg.div_sel = DIV_8;
+    enable_if();
+    wait_slices(1);
+    expect_pass_slice();
+    expect_soft_slice(3, 8);
+    cfg.div_sel = DIV_4;
+    wait_slices(1);
+    expect_pass_slice();
+    expect_soft_slice(3, 4);
+    disable_if();
+    wait_if_end();
+
+    begin_if_case("in-field: checkpoint fail");
+    ifm_fail_slice = 1;
+    count_before   = disables;
+    enable_if();
+    wait_if_end();
+    expect_fail_slice(6);
+    expect_if_end(RSN_CKPT_FAIL, 1'b1, 1'b1);
+    if (if_status.slices != 2 || if_status.last_pass || !if_status.first_fail_vld
+        || if_status.first_fail_idx != 16'd2 || disables != count_before + 1) begin
+      fail("status after a checkpoint fail");
+    end
+    expect_verdict_kept();
+
+    begin_if_case("in-field: status clear");
+    if_clear <= 1'b1;
+    step();
+    if_clear <= 1'b0;
+    step();
+    if (if_status.slices != 0 || if_status.fail || if_status.first_fail_vld
+        || if_status.result_valid || if_status.last_reason != RSN_NONE) begin
+      fail("IF_CLEAR left status");
+    end
+
+    begin_if_case("in-field: CRC mismatch, no part_rst_cycles");
+    ifm_crc_slice       = 0;
+    cfg.part_rst_cycles = 16'd0;
+    enable_if();
+    wait_if_end();
+    expect_fail_slice(0);
+    expect_if_end(RSN_CRC, 1'b1, 1'b1);
+
+    begin_if_case("in-field: final fail");
+    ifm_slices   = 1;
+    ifm_final_ok = 1'b0;
+    enable_if();
+    wait_if_end();
+    expect_fail_slice(6);
+    expect_if_end(RSN_FINAL_FAIL, 1'b1, 1'b1);
+
+    begin_if_case("in-field: stream DED");
+    enable_if();
+    wait_go();
+    step(10);
+    stream_ded = 1'b1;
+    wait_if_end();
+    expect_fail_slice(6);
+    expect_if_end(RSN_STREAM_DED, 1'b1, 1'b1);
+    stream_ded = 1'b0;
+
+    begin_if_case("in-field: token limit and miss limit");
+    gnt_mode           = GNT_NEVER;
+    if_cfg.token_limit = 32'd50;
+    if_cfg.miss_limit  = 8'd3;
+    if_cfg.period      = 32'd100;
+    enable_if();
+    wait_req();
+    while (if_status.misses == 0 && if_active) begin
+      step();
+    end
+    wait_record();
+    expect_skip(1'b0);
+    if (t_rel - t_req < 50 || t_rel - t_req > 54 || !if_active) begin
+      fail($sformatf("token limit skip after %0d cycles", t_rel - t_req));
+    end
+    wait_if_end();
+    expect_skip(1'b0);
+    expect_if_end(RSN_MISSED, 1'b1, 1'b1);
+    if (if_status.misses != 3 || slices_seen == 0 || toggles != 0) begin
+      fail($sformatf("%0d misses at the miss limit", if_status.misses));
+    end
+
+    begin_if_case("in-field: miss limit 0 taken as 1");
+    gnt_mode           = GNT_NEVER;
+    if_cfg.token_limit = 32'd20;
+    if_cfg.miss_limit  = 8'd0;
+    enable_if();
+    wait_if_end();
+    expect_if_end(RSN_MISSED, 1'b1, 1'b1);
+    if (if_status.misses != 1) begin
+      fail($sformatf("%0d misses", if_status.misses));
+    end
+
+    begin_if_case("in-field: drain limit, then a slice clears the misses");
+    hold_read          = 1'b1;
+    read_req++;
+    step(5);
+    if_cfg.drain_limit = 32'd40;
+    if_cfg.period      = 32'd150;
+    enable_if();
+    while (if_status.misses == 0 && if_active) begin
+      step();
+    end
+    wait_record();
+    expect_skip(1'b0);
+    if (t_rel - t_req < 40) begin
+      fail($sformatf("drain skip after %0d cycles", t_rel - t_req));
+    end
+    hold_read = 1'b0;
+    wait_slices(1);
+    expect_pass_slice();
+    if (if_status.misses != 0) begin
+      fail("completed slice left the miss count");
+    end
+    disable_if();
+    wait_if_end();
+    expect_verdict_kept();
+
+    begin_if_case("in-field: abort before the save");
+    count_before = ifm_aborts;
+    enable_if();
+    wait_go();
+    pulse_reg_abort();
+    wait_if_end();
+    expect_skip(1'b1);
+    expect_if_end(RSN_ABORT, 1'b0, 1'b1);
+    if (ifm_aborts != count_before + 1 || t_tm_up < 0 || t_resume < 0 || toggles != 0) begin
+      fail({"abort did not reach the sequencer: ", stamps()});
+    end
+    expect_verdict_kept();
+
+    begin_if_case("in-field: abort in the drain");
+    hold_read = 1'b1;
+    read_req++;
+    step(5);
+    enable_if();
+    wait_req();
+    step(20);
+    sm_abort_pin <= 1'b1;
+    wait_if_end();
+    sm_abort_pin <= 1'b0;
+    hold_read = 1'b0;
+    expect_skip(1'b0);
+    expect_if_end(RSN_ABORT, 1'b0, 1'b1);
+    step(10);
+
+    begin_if_case("in-field: abort after the save started");
+    enable_if();
+    wait_go();
+    while (!seq_save_started) begin
+      step();
+    end
+    pulse_reg_abort();
+    wait_if_end();
+    expect_pass_slice();
+    expect_if_end(RSN_ABORT, 1'b0, 1'b1);
+    if (if_status.slices != 1 || !if_status.last_pass || toggles != 1) begin
+      fail("aborted slice not completed");
+    end
+
+    begin_if_case("in-field: slice watchdog in the drain");
+    hold_read = 1'b1;
+    read_req++;
+    step(5);
+    if_cfg.drain_limit = 32'd1_000;
+    if_cfg.slice_limit = 32'd30;
+    enable_if();
+    wait_if_end();
+    hold_read = 1'b0;
+    expect_skip(1'b0);
+    expect_if_end(RSN_SLICE_WDOG, 1'b1, 1'b1);
+    step(10);
+
+    begin_if_case("in-field: slice watchdog before the save");
+    ifm_hang_abort     = 1'b1;
+    if_cfg.slice_limit = 32'd4;
+    if_cfg.save_div    = DIV_8;
+    enable_if();
+    wait_if_end();
+    expect_skip(1'b1);
+    expect_if_end(RSN_SLICE_WDOG, 1'b1, 1'b1);
+
+    begin_if_case("in-field: slice watchdog after the save");
+    ifm_pat_edges      = 400;
+    if_cfg.slice_limit = 32'd150;
+    enable_if();
+    wait_if_end();
+    expect_fail_slice(6);
+    expect_if_end(RSN_SLICE_WDOG, 1'b1, 1'b1);
+    if (!ifm_cut_seen || ifm_edge_n.size() >= ifm_pat_edges || ifm_restore_edges != IFM_L) begin
+      fail("slice not cut to its restore");
+    end
+    expect_verdict_kept();
+
+    begin_if_case("in-field: fence reset in the drain");
+    hold_read = 1'b1;
+    read_req++;
+    step(5);
+    enable_if();
+    wait_req();
+    step(15);
+    axi_rst_n <= 1'b0;
+    step(3);
+    axi_rst_n <= 1'b1;
+    hold_read = 1'b0;
+    wait_record();
+    if (rst_slice < 6 || t_stop >= 0 || if_status.misses != 1 || !if_active || !part_rst_n
+        || u_dut.fence_ack) begin
+      fail({"fence reset in the drain: ", stamps()});
+    end
+    wait_slices(1);
+    expect_pass_slice();
+    disable_if();
+    wait_if_end();
+
+    begin_if_case("in-field: slice watchdog, sequencer hung after the save");
+    ifm_pat_edges      = 100_000;
+    ifm_hang_cut       = 1'b1;
+    if_cfg.slice_limit = 32'd150;
+    enable_if();
+    wait_if_end(10_000);
+    if (t_sdone >= 0 || t_tm_dn < 0 || t_resume <= t_tm_dn || t_rst < 0 || t_rst >= t_resume
+        || t_open < t_resume || rst_slice < 6 || !part_rst_n) begin
+      fail({"hung slice not ended with a partition reset: ", stamps()});
+    end
+    if (t_tm_dn - t_req > 150 + 16 * SAVE_DEPTH + 1024 + 40) begin
+      fail($sformatf("hung slice held the partition %0d cycles", t_tm_dn - t_req));
+    end
+    expect_if_end(RSN_SLICE_WDOG, 1'b1, 1'b1);
+    ifm_state = IFM_IDLE;
+
+    begin_if_case("in-field: fence reset while waiting for the token");
+    gnt_mode  = GNT_NORMAL;
+    gnt_delay = 30;
+    enable_if();
+    wait_req();
+    step(5);
+    axi_rst_n <= 1'b0;
+    step(3);
+    axi_rst_n <= 1'b1;
+    wait_record();
+    if (rst_slice < 6 || t_stop >= 0 || if_status.misses != 1 || !if_active || !part_rst_n
+        || u_dut.fence_ack) begin
+      fail({"fence reset in the token wait: ", stamps()});
+    end
+    wait_slices(1);
+    expect_pass_slice();
+    disable_if();
+    wait_if_end();
+
+    begin_if_case("in-field: fence reset after the acknowledge");
+    enable_if();
+    wait_go();
+    step(5);
+    axi_rst_n <= 1'b0;
+    step(3);
+    axi_rst_n <= 1'b1;
+    wait_slices(1);
+    expect_pass_slice();
+    disable_if();
+    wait_if_end();
+
+    begin_if_case("in-field: disable within a slice");
+    count_before = disables;
+    enable_if();
+    wait_go();
+    step(4);
+    disable_if();
+    wait_if_end();
+    expect_pass_slice();
+    if (if_status.slices != 1 || if_status.fail || if_pass_rail || disables != count_before) begin
+      fail("disable within a slice");
+    end
+    step(500);
+    if (slices_seen != 1) begin
+      fail("a slice started after the disable");
+    end
+
+    begin_if_case("in-field: starts refused while enabled");
+    count_before = refusals;
+    enable_if();
+    step(3);
+    bound = state;
+    pulse_reg_start(1'b0);
+    sm_start_edge();
+    pulse_tap_start();
+    step(5);
+    if (!if_status.start_refused || refusals != count_before + 1 || busy
+        || state != 3'(bound)) begin
+      fail("start taken while enabled");
+    end
+    wait_slices(1);
+    disable_if();
+    wait_if_end();
+    expect_verdict_kept();
+
+    begin_if_case("in-field: compression descriptor");
+    cfg.comp_mode = 1'b1;
+    enable_if();
+    wait_if_end();
+    expect_if_end(RSN_DESC_INVALID, 1'b1, 1'b1);
+    if (slices_seen != 0) begin
+      fail("slice with an invalid descriptor");
+    end
+
+    begin_if_case("in-field: shift length over the save depth");
+    cfg.shift_len = 11'(SAVE_DEPTH + 1);
+    enable_if();
+    wait_if_end();
+    expect_if_end(RSN_DESC_INVALID, 1'b1, 1'b1);
+    if (slices_seen != 0) begin
+      fail("slice with a long chain");
+    end
+
+    begin_if_case("in-field: descriptor DED");
+    desc_mode = DESC_DED_ERR;
+    enable_if();
+    wait_if_end();
+    expect_if_end(RSN_DESC_DED, 1'b1, 1'b1);
+    if (slices_seen != 0) begin
+      fail("slice with a DED descriptor");
+    end
+    expect_verdict_kept();
+
+    begin_if_case("in-field: block reset between slices");
+    enable_if();
+    wait_slices(1);
+    step(20);
+    block_reset();
+    step(2);
+    if (if_active || if_enable || pwr_req || !part_rst_n || !if_fail_rail || rst_low_now != 0) begin
+      fail("block reset between slices disturbed the partition");
+    end
+    step(50);
+    if (!part_rst_n || slices_seen != 1) begin
+      fail("partition reset after a block reset between slices");
+    end
+
+    begin_if_case("in-field: block reset within a slice");
+    enable_if();
+    wait_go();
+    step(10);
+    block_reset();
+    step(2);
+    if (if_active || clk_stop || test_mode || pwr_req || part_rst_n) begin
+      fail("block reset within a slice did not reset the partition");
+    end
+    wait_state(ST_IDLE, 100);
+    step(2);
+    if (!part_rst_n || u_dut.fence_ack || rst_low_len < 6) begin
+      fail($sformatf("partition reset %0d cycles after a block reset in a slice", rst_low_len));
+    end
+
+    begin_case("key-on run after in-field testing");
+    pulse_reg_start(1'b0);
     wait_done();
     expect_verdict(RSN_NONE, SRC_APB);
 
