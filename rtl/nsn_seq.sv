@@ -457,7 +457,6 @@ module nsn_seq
           // In-field: the restore takes its first word with the load advance,
           // the save after a resume has its load advance behind it
           restore_load_nxt = restore_r;
-          restore_sel_nxt  = restore_r;
           save_shift_nxt   = save_r || restore_r;
           // Compression at N > 2 leaves idle cycles before the first pulse
           shift_en_nxt = !comp || (pos_last_r == POS_W'(1));
@@ -476,6 +475,9 @@ module nsn_seq
           state_nxt  = ST_SHIFT;
           edge_nxt   = '0;
           resume_nxt = 1'b0;
+          // The select follows the first restore word into its register, so
+          // the chain inputs never show the register before it is loaded
+          restore_sel_nxt = restore_r;
           // Compression keeps the slot grid of the window
           if (comp) begin
             strobe_nxt = pos_wrap && !(last_phase && (edge_last == '0));
@@ -937,6 +939,7 @@ module nsn_seq
   // In-field observers
   logic             restore_sample_r;
   logic             restore_sel_q_r;
+  logic             restore_load_q_r;
   logic             restore_open_r;
   logic [  LEN_W:0] restore_loads_r;
   logic [      1:0] start_age_r;
@@ -944,6 +947,7 @@ module nsn_seq
 
   always_ff @(posedge i_clk) begin
     restore_sel_q_r <= o_restore_sel;
+    restore_load_q_r <= o_restore_load;
   end
 
   always_ff @(posedge i_clk) begin
@@ -1171,16 +1175,22 @@ module nsn_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_shift_edge |-> o_restore_sel == restore_r);
 
+  // The select rises with the first restore word in its register, a full
+  // cycle ahead of the first restore edge, and falls only between edges
+  a_restore_sel_rise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_restore_sel && !restore_sel_q_r |-> restore_load_q_r);
+
   a_restore_sel_steady :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_restore_sel != restore_sel_q_r |-> !o_shift_edge);
+    !o_restore_sel && restore_sel_q_r |-> !o_shift_edge);
 
   a_restore_start_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_restore_start |-> !restore_open_r);
 
   a_restore_load_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_restore_load |-> restore_open_r && o_restore_sel && !o_restore_start);
+    o_restore_load |-> restore_open_r && (o_restore_sel || o_pat_load) && !o_restore_start);
 
   a_restore_start_lead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1220,8 +1220,9 @@ module tb_nsn_seq;
         ph_edges++;
       end
 
-      // Select from the restore's load advance to its last edge
-      if (restore_sel && (k != K_RESTORE || ((ph_edges == 0) ? !(adv && pat_load) :
+      // Select from the cycle after the restore's load advance, which loads
+      // the first word, to its last edge
+      if (restore_sel && (k != K_RESTORE || ((ph_edges == 0) ? (adv && pat_load) :
                                              (ph_edges == exp_len && !shift_edge)))) begin
         fail("in-field: restore select outside the restore shift");
       end
