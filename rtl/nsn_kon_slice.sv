@@ -157,6 +157,7 @@ module nsn_kon_slice
   logic                     pwr_req_nxt;
   logic                     clk_stop_r;
   logic                     clk_stop_nxt;
+  logic                     stop_q_r;
   logic                     test_mode_r;
   logic                     test_mode_nxt;
   logic                     se_off_r;
@@ -345,7 +346,7 @@ module nsn_kon_slice
           state_nxt     = IF_SETTLE;
           wait_left_nxt = WDOG_W'(1);
           skip_nxt      = abort_any ? FIN_ABORT : FIN_WDOG;
-        end else begin
+        end else if (stop_q_r) begin
           state_nxt = IF_RUN;
           enter_run = 1'b1;
         end
@@ -639,6 +640,7 @@ module nsn_kon_slice
     if (!i_rst_n) begin
       pwr_req_r    <= 1'b0;
       clk_stop_r   <= 1'b0;
+      stop_q_r     <= 1'b0;
       test_mode_r  <= 1'b0;
       se_off_r     <= 1'b0;
       hold_r       <= 1'b0;
@@ -650,6 +652,7 @@ module nsn_kon_slice
     end else begin
       pwr_req_r    <= pwr_req_nxt;
       clk_stop_r   <= clk_stop_nxt;
+      stop_q_r     <= clk_stop_r;
       test_mode_r  <= test_mode_nxt;
       se_off_r     <= se_off_nxt;
       hold_r       <= hold_nxt;
@@ -811,9 +814,11 @@ module nsn_kon_slice
   a_stop_acked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(clk_stop_r) |-> i_fence_ack);
 
+  // The clock gate passes one more edge after the stop, so test mode rises
+  // only at the first edge that no domain sees
   a_test_after_stop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $rose(test_mode_r) |-> clk_stop_r && $past(clk_stop_r));
+    $rose(test_mode_r) |-> clk_stop_r && $past(clk_stop_r) && $past(clk_stop_r, 2));
 
   a_seq_go_in_test :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -864,8 +864,10 @@ module tb_nsn_kon;
         end
         if (test_mode && !m_tm_d) begin
           t_tm_up = int'(cycles);
-          if (!clk_stop || t_stop < 0 || t_stop >= t_tm_up) begin
-            fail("test mode rose before a cycle with the clocks stopped");
+          // The clock gate passes one edge after the stop request, so test
+          // mode must wait for the edge after that
+          if (!clk_stop || t_stop < 0 || t_stop + 1 >= t_tm_up) begin
+            fail("test mode rose before the last functional edge had passed");
           end
         end
         if (seq_start || seq_resume) begin
