@@ -1132,9 +1132,10 @@ Step Action
      cycles after the close request reopens the fence, releases the
      token and skips the slice.
 3    Once the fence has acknowledged, the functional clocks of all four
-     domains stop at the same i_clk edge. Test mode rises in a later
-     cycle, and scan enable rises after a settle-only window (section
-     5.2).
+     domains stop at the same i_clk edge. Test mode rises at the first
+     edge after that one, so no domain sees an edge with test mode high
+     other than the shift and capture pulses, and scan enable rises after
+     a settle-only window (section 5.2).
 4    Save shift: L shift edges at the save divide S (IF_CTRL.SAVE_DIV).
      The scan-out samples are written to nsn_sav, one 128-bit word per
      edge, and fold into the write CRC. They never reach the MISR. The
