@@ -14,9 +14,10 @@ endif
 FORMAL_DIR        := $(ROOT)/dv/formal
 FORMAL_OUT        ?= $(ROOT)/build/formal
 FORMAL_PROOFS     ?= occ_pulses prpg_matrix misr_matrix fence kon_bound pwr_arb pwr_arb_edge \
-                     gld_port fifo_order gld_order_bmc gld_order_reach acc_cdc acc_cdc_done
+                     gld_port fifo_order gld_order_bmc gld_order_reach acc_cdc acc_cdc_done \
+                     sav_order sav_crc
 FORMAL_SVA_TBS    ?= occ_pulses prpg_matrix misr_matrix fence kon_bound pwr_arb gld_order acc_cdc \
-                     acc_cdc_done
+                     acc_cdc_done sav_order
 FORMAL_SEEDS      ?= 1 2 3
 PYTHON            ?= python3
 
