@@ -8,9 +8,11 @@ Candidate lines are statements of the unit RTL that hold an operator of the
 fixed list. They are split into control lines (conditions, state and
 handshake logic) and data lines, and shuf draws half of the new rows from
 each group with a fixed random source, so a draw can be repeated. Rows are
-only ever added: an existing row keeps its number and text.
+only ever added: an existing row keeps its number and text. A draw can be
+held to some files (--files) and to the lines added to them since a given
+revision (--since), as git diff lists them against the working tree.
 
-Usage: draw.py COUNT [--salt S]
+Usage: draw.py COUNT [--salt S] [--files A.sv,B.sv] [--since REV]
 """
 
 import argparse
@@ -18,6 +20,7 @@ import csv
 import re
 import subprocess
 import sys
+import tempfile
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -31,9 +34,11 @@ UNIT_TEST = {
     "nsn_cmp.sv": "unit-tb_nsn_cmp",
     "nsn_misr.sv": "unit-tb_nsn_misr",
     "nsn_seq.sv": "unit-tb_nsn_seq",
+    "nsn_sav.sv": "unit-tb_nsn_sav",
     "nsn_occ.sv": "unit-tb_nsn_seq",
     "nsn_tpx.sv": "unit-tb_nsn_seq",
     "nsn_kon.sv": "unit-tb_nsn_kon",
+    "nsn_kon_slice.sv": "unit-tb_nsn_kon",
     "nsn_fence.sv": "unit-tb_nsn_fence",
     "nsn_gld.sv": "unit-tb_nsn_gld",
     "nsn_gld_port.sv": "unit-tb_nsn_gld",
@@ -67,16 +72,29 @@ SKIP = re.compile(r"^\s*(//|assert|assume|cover|\$|localparam|parameter|input|ou
                   r"logic|typedef|import|module|endmodule|function|endfunction|`)")
 
 
-def candidates():
+def added_lines(name, since):
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", f"rtl/{name}"], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    added = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        first, count = int(match.group(1)), int(match.group(2) or "1")
+        added.update(range(first, first + count))
+    return added
+
+
+def candidates(names, since):
     control, data = [], []
-    for name in sorted(UNIT_TEST):
+    for name in sorted(names):
         path = ROOT / "rtl" / name
+        allowed = added_lines(name, since) if since else None
         in_assert = False
         for number, text in enumerate(path.read_text().splitlines(), start=1):
             stripped = text.strip()
             if "Assertions" in text or "assert property" in text:
                 in_assert = True
             if in_assert or not stripped or SKIP.match(text):
+                continue
+            if allowed is not None and number not in allowed:
                 continue
             body = text.split("//")[0]
             if not any(re.search(op, body) for op, _ in OPERATORS):
@@ -87,12 +105,12 @@ def candidates():
 
 
 def shuf(rows, count, salt):
-    source = ROOT / "build" / "mutants" / f"random_{salt}"
-    source.parent.mkdir(parents=True, exist_ok=True)
-    source.write_bytes((f"nsn-mutants-{salt}-" * 4096).encode())
-    out = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
-                         input="\n".join(rows) + "\n", capture_output=True,
-                         text=True, check=True).stdout
+    with tempfile.NamedTemporaryFile(prefix="random_") as source:
+        source.write((f"nsn-mutants-{salt}-" * 4096).encode())
+        source.flush()
+        out = subprocess.run(["shuf", "-n", str(count), f"--random-source={source.name}"],
+                             input="\n".join(rows) + "\n", capture_output=True,
+                             text=True, check=True).stdout
     return [line for line in out.splitlines() if line]
 
 
@@ -110,7 +128,17 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("count", type=int)
     parser.add_argument("--salt", default="1")
+    parser.add_argument("--files", default="")
+    parser.add_argument("--since", default="")
     args = parser.parse_args()
+
+    names = sorted(UNIT_TEST)
+    if args.files:
+        names = args.files.split(",")
+        unknown = [n for n in names if n not in UNIT_TEST]
+        if unknown:
+            print(f"no unit test for {', '.join(unknown)}")
+            return 1
 
     rows = []
     if TABLE.exists():
@@ -119,7 +147,7 @@ def main():
                     and not r[0].startswith("#")]
     taken = {(r[1], r[2]) for r in rows}
 
-    control, data = candidates()
+    control, data = candidates(names, args.since)
     control = [c for c in control if tuple(c.split("\t")) not in taken]
     data = [d for d in data if tuple(d.split("\t")) not in taken]
     half = args.count // 2
