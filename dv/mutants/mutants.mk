@@ -5,4 +5,4 @@
 .PHONY: mutants
 
 mutants: regs-check
-	$(PYTHON) dv/mutants/run.py --sim "$(UNIT_SIM)"
+	$(PYTHON) dv/mutants/run.py --sim "$(UNIT_SIM)" --build "$(BUILD)"

@@ -5,14 +5,17 @@
 """Runs the rows of mutants.tsv.
 
 Each row is applied to its own copy of the RTL and the unit testbenches
-under build/mutants/. A mutant is killed when its test exits non-zero or
-prints no PASS line (the testbench cycle watchdog counts). A mutant whose
-copy does not compile is reported as not built, which is no kill. Rows of a
-unit whose own test fails on the clean tree are not run yet and are listed
-as such. The script exits non-zero on a survivor that has no waiver, or on
-any row it could not apply.
+under mutants/ of the build folder (build/ unless --build names another,
+which must hold the register header of make regs-check). A mutant is
+killed when its test exits non-zero or prints no PASS line (the testbench
+cycle watchdog counts). A mutant whose copy does not compile is reported
+as not built, which is no kill. A survivor listed in equiv.py counts only
+when its equivalence proof passes, and the proof runs on every call. Rows
+of a unit whose own test fails on the clean tree are not run yet and are
+listed as such. The script exits non-zero on a survivor that has neither a
+waiver nor a proof, or on any row it could not apply.
 
-Usage: run.py --sim "SIMULATOR COMMAND" [--only M01,M02]
+Usage: run.py --sim "SIMULATOR COMMAND" [--build FOLDER] [--only M01,M02]
 """
 
 import argparse
@@ -21,11 +24,11 @@ import shlex
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
-WORK = ROOT / "build" / "mutants"
 COPY_DIRS = ["rtl", "dv/unit", "sw", "doc"]
 
 
@@ -38,12 +41,12 @@ def load(name):
                 if r and r[0] != "id" and not r[0].startswith("#")]
 
 
-def prepare(folder):
+def prepare(folder, build):
     if folder.exists():
         shutil.rmtree(folder)
     for sub in COPY_DIRS:
         shutil.copytree(ROOT / sub, folder / sub)
-    header = ROOT / "build" / "unit" / "nsn_regs.svh"
+    header = build / "unit" / "nsn_regs.svh"
     (folder / "inc").mkdir()
     if header.exists():
         shutil.copy(header, folder / "inc")
@@ -101,8 +104,15 @@ def apply(folder, row):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim", required=True)
+    parser.add_argument("--build", default=str(ROOT / "build"))
     parser.add_argument("--only", default="")
     args = parser.parse_args()
+    started = time.monotonic()
+    build = Path(args.build).resolve()
+    work = build / "mutants"
+
+    # equiv imports this module, so it is loaded only here
+    import equiv
 
     rows = load("mutants.tsv")
     waived = {r[0]: r[1] for r in load("waivers.tsv")}
@@ -113,9 +123,9 @@ def main():
         keep = set(args.only.split(","))
         rows = [r for r in rows if r[0] in keep]
 
-    WORK.mkdir(parents=True, exist_ok=True)
-    clean = WORK / "clean"
-    prepare(clean)
+    work.mkdir(parents=True, exist_ok=True)
+    clean = work / "clean"
+    prepare(clean, build)
     baseline = {}
     for test in sorted({r[6] for r in rows}):
         baseline[test] = run_tests(args.sim, clean, test)
@@ -127,26 +137,36 @@ def main():
         if baseline[test] != "survived":
             results.append((ident, "not run: unit test fails on the clean tree", test))
             continue
-        folder = WORK / ident
-        prepare(folder)
+        folder = work / ident
+        prepare(folder, build)
         if not apply(folder, row):
             results.append((ident, "line gone", test))
             bad += 1
             continue
         outcome = run_tests(args.sim, folder, test)
+        if outcome == "survived" and ident in equiv.PROOFS:
+            try:
+                outcome = "equivalent, proved" if equiv.proved(ident, build) else \
+                    "survived, equivalence not proved"
+            except (OSError, RuntimeError, subprocess.CalledProcessError) as error:
+                outcome = f"survived, proof did not run: {error}"
         if outcome == "survived" and ident in waived:
             outcome = f"survived, waived: {waived[ident]}"
-        elif outcome != "killed":
+        elif outcome not in ("killed", "equivalent, proved"):
             bad += 1
         results.append((ident, outcome, test))
 
-    with (WORK / "results.tsv").open("w") as handle:
+    with (work / "results.tsv").open("w") as handle:
         for ident, outcome, test in results:
             handle.write(f"{ident}\t{outcome}\t{test}\n")
             print(f"{ident}\t{outcome}\t{test}")
     killed = sum(1 for r in results if r[1] == "killed")
+    proved = sum(1 for r in results if r[1] == "equivalent, proved")
+    waived_count = sum(1 for r in results if r[1].startswith("survived, waived"))
     ran = sum(1 for r in results if not r[1].startswith("not run"))
-    print(f"{killed} killed of {ran} run, {len(results) - ran} not run yet")
+    print(f"{killed} killed, {proved} proved equivalent, {waived_count} waived, "
+          f"{ran - killed - proved - waived_count} other of {ran} run, "
+          f"{len(results) - ran} not run yet, {time.monotonic() - started:.0f} s")
     return 1 if bad else 0
 
 

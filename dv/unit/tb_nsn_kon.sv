@@ -1451,6 +1451,7 @@ module tb_nsn_kon;
   // ==========================================================================
   int unsigned count_before;
   int unsigned bound;
+  int          t_grant;
   localparam logic [31:0] NORMAL_PATH = 32'h0012_3456;
 
   initial begin
@@ -2133,10 +2134,26 @@ module tb_nsn_kon;
     if_cfg.drain_limit = 32'd1_000;
     if_cfg.slice_limit = 32'd30;
     enable_if();
+    wait_req();
+    bound = 0;
+    while (!pwr_gnt && bound < 100) begin
+      step();
+      bound++;
+    end
+    if (!pwr_gnt) begin
+      fail("no grant in the drain watchdog case");
+    end
+    t_grant = int'(cycles);
     wait_if_end();
     hold_read = 1'b0;
     expect_skip(1'b0);
     expect_if_end(RSN_SLICE_WDOG, 1'b1, 1'b1);
+
+    // the watchdog, not the drain limit, must reopen the fence
+    if (t_rel - t_grant < 30 || t_rel - t_grant > 34) begin
+      fail($sformatf("drain watchdog released the token %0d cycles after the grant, limit 30",
+                     t_rel - t_grant));
+    end
     step(10);
 
     begin_if_case("in-field: slice watchdog before the save");
