@@ -108,10 +108,9 @@ module nsn_ram #(
 
     assign o_rdata = bank_rdata[rd_bank_r];
 
-`ifndef SYNTHESIS
-    a_one_port :
-    assert property (@(posedge i_clk) i_we |-> !i_re);
-`endif
+    // The wrapper has no reset, so the one-port rule is asserted by its
+    // user under the user's reset (nsn_sav, a_we_read_apart), where inputs
+    // before the reset are not taken as requests.
 
   end
 
