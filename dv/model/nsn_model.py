@@ -36,7 +36,7 @@ PULSE_COUNT = {0: 0, 1: 1, 2: 2, 3: 0}
 
 REASONS = ["NONE", "CKPT_FAIL", "FINAL_FAIL", "DESC_DED", "STREAM_DED",
            "ABORT", "START_WDOG", "RUN_WDOG", "NO_GOLDEN", "DESC_INVALID",
-           "RESET"]
+           "RESET", "CRC", "MISSED", "SLICE_WDOG"]
 REASON_CODE = {name: code for code, name in enumerate(REASONS)}
 
 REPO_ROOT    = pathlib.Path(__file__).resolve().parents[2]
@@ -533,6 +533,15 @@ class ChainFault:
 
 
 @dataclass
+class StuckInput:
+    """A chain's scan input held at a value in the loads of shift phases first to last."""
+    channel: int
+    value:   int = 0
+    first:   int = 0
+    last:    int = MASK32
+
+
+@dataclass
 class RunSpec:
     cfg:         Config
     seed:        int
@@ -540,6 +549,7 @@ class RunSpec:
     masks:       list = field(default_factory=list)   # (pattern, mask)
     tester_in:   object = None                        # callable(phase, index)
     faults:      list = field(default_factory=list)   # ChainFault
+    stuck:       list = field(default_factory=list)   # StuckInput
 
 
 @dataclass
@@ -801,6 +811,10 @@ def run_model(spec, taps, cut, block=256):
     for first in range(0, P, block):
         last = min(first + block, P)
         bits = stimulus.bits(first, last + 1)
+        for stuck in spec.stuck:
+            low, high = max(stuck.first, first), min(stuck.last, last)
+            if low <= high:
+                bits[low - first:high - first + 1, :, stuck.channel] = stuck.value & 1
         state = scan.load_state(bits[:-1], L)
         response = np.asarray(cut.capture(state, pulses,
                                           capture_pins(pins[first:last])))
@@ -842,3 +856,92 @@ def run_model(spec, taps, cut, block=256):
     rate = float(stimulus.toggles.sum()) / (NUM_CHAINS * advances)
     return Result(cfg, stimulus, pins, checkpoints, m, misr_by_pat,
                   tester_so, rate, tester_so_x, misr_known)
+
+
+# =============================================================================
+# In-field sessions
+# =============================================================================
+
+SAVE_DIVIDE   = {0: 2, 1: 4, 2: 8, 3: 2}
+HOLD_OVERHEAD = 300
+
+
+@dataclass
+class Slice:
+    """Patterns first to first + count - 1 of a session."""
+    index:      int
+    first:      int
+    count:      int
+    ckpts:      list   # checkpoint indices compared at the end of the slice
+    final:      bool   # the slice also compares the final signature
+
+    @property
+    def last(self):
+        return self.first + self.count - 1
+
+
+def slice_plan(cfg, slice_len):
+    """Slices of one session; a slice_len of 0 is taken as 1."""
+    P, C, K = cfg.pat_count, cfg.ckpt_interval, cfg.num_ckpts
+    if C == 0:
+        return [Slice(0, 0, P, [], True)]
+    span = max(slice_len, 1) * C
+    plan = []
+    first = 0
+    while first < P:
+        end = min(first + span, P)
+        ckpts = [j for j in range(K) if first <= (j + 1) * C - 1 < end]
+        plan.append(Slice(len(plan), first, end - first, ckpts, end == P))
+        first = end
+    return plan
+
+
+def slice_of_pattern(plan, pattern):
+    for item in plan:
+        if item.first <= pattern <= item.last:
+            return item
+    raise ValueError(f"pattern {pattern} is in no slice")
+
+
+def slice_of_ckpt(plan, ckpt):
+    for item in plan:
+        if ckpt in item.ckpts:
+            return item
+    raise ValueError(f"checkpoint {ckpt} is in no slice")
+
+
+def session_slices(plan, sessions):
+    """Slice order over several sessions; each session repeats the plan."""
+    return [(s, item) for s in range(sessions) for item in plan]
+
+
+def hold_bound(shift_len, divide, save_divide, patterns, soft_shifts, drain=0,
+               pattern_period=None):
+    """Longest hold of a passing slice, fence close request to fence open.
+
+    The pattern period defaults to the key-on period with the default
+    capture timing, (L + 8) x N.
+    """
+    L, N, S = shift_len, divide, save_divide
+    period = pattern_period if pattern_period is not None else (L + 8) * N
+    soft = 2 * min(soft_shifts, patterns * L) if N == 2 else 0
+    return drain + 2 * L * S + patterns * period + soft + HOLD_OVERHEAD
+
+
+def slice_bound(cfg, item, save_divide):
+    """Hold bound of one slice without the drain term."""
+    L, N = cfg.shift_len, cfg.divide
+    period = max((L + 8) * N, (L - 1) * N + window_cycles(cfg))
+    return hold_bound(L, N, save_divide, item.count, cfg.soft_shifts,
+                      pattern_period=period)
+
+
+def session_signatures(result, plan):
+    """Checkpoint signatures and MISR of every slice from the key-on run."""
+    out = []
+    for item in plan:
+        signatures = [result.checkpoints[j] for j in item.ckpts]
+        out.append({"slice": item, "signatures": signatures,
+                    "misr": result.misr_by_pat[item.last],
+                    "final": result.final if item.final else None})
+    return out

@@ -61,10 +61,41 @@ cubes           [{phase: p, seed: s, fraction: f}], a random cube with care
 faults          [{chain: c, kind: invert or x, unloads: [first, last]}],
                 a chain output seen inverted or unknown at the pin; the
                 goldens come from the run without faults
+
+In-field cases add the key infield and write infield.hex:
+
+infield         slice_len, save_divide (2, 4 or 8), period (cycles or
+                auto), token_limit, drain_limit, miss_limit, slice_limit
+                and sessions, the sessions a test runs (default 1)
+infield_fault   a fault planted in the OTP model after the passing key-on
+                run, or at the chain inputs during one slice:
+                {golden: j or final, xor: v}, a golden changed to another
+                valid codeword; {word: name, bits: [b, ...]}, codeword bits
+                flipped; {stuck: {channel: c, value: v, slice: k}}, a scan
+                input held during slice k
+
+infield.hex lines, fields in hex:
+  H SLICES SLICE_LEN SAVE_DIV PERIOD TOKEN_LIMIT DRAIN_LIMIT MISS_LIMIT
+    SLICE_LIMIT SESSIONS L N S P K PART_RST SOFT_SHIFTS
+  S SLICE FIRST COUNT CKPT_FIRST CKPT_COUNT FINAL BOUND MISR
+      one line a slice; BOUND is the hold bound without the drain term
+  C SLICE J SIGNATURE
+      key-on checkpoint signatures compared at the end of the slice
+  F OFFSET XOR
+      codeword bits to flip at image word OFFSET after the key-on run
+  T CHANNEL VALUE SLICE MISR
+      scan input held during the slice, and the MISR at its end
+  X SLICE J SIGNATURE
+      checkpoint signatures of that slice with the input held
+  R KIND SLICE REASON FIRST_FAIL
+      expected end: KIND 0 the sessions pass, 1 the slice fails, 2 the
+      session ends before any slice; FIRST_FAIL is IF_FIRST_FAIL, or
+      ffffffff when the specification leaves it open
 """
 
 import argparse
 import json
+import os
 import pathlib
 import random
 import sys
@@ -77,12 +108,14 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
 import otp_image                                        # noqa: E402
 from nsn_model import (BUDGET_PCT, ChainFault, Config,  # noqa: E402
-                       REASON_CODE, REPO_ROOT, RUN_WDOG_RST, RunSpec, Taps,
-                       comp_load_gap, run_model, sequencer_cycles, to_int,
-                       window_cycles)
+                       REASON_CODE, REPO_ROOT, RUN_WDOG_RST, RunSpec,
+                       StuckInput, Taps, comp_load_gap, run_model,
+                       sequencer_cycles, to_int, window_cycles)
+import nsn_model                                        # noqa: E402
 
 CASES_DIR = REPO_ROOT / "dv" / "tests" / "cases"
-FIXTURE   = REPO_ROOT / "build" / "fixture"
+# NSN_FIXTURE points the model at a fixture built outside build/fixture
+FIXTURE   = pathlib.Path(os.environ.get("NSN_FIXTURE") or REPO_ROOT / "build" / "fixture")
 OUT_ROOT  = REPO_ROOT / "build" / "model" / "cases"
 
 BUDGET_CODE = {50: 0, 25: 1, 12.5: 2}
@@ -344,6 +377,161 @@ def write_tester_so(path, result):
 
 
 # =============================================================================
+# In-field sessions
+# =============================================================================
+
+IF_DEFAULTS = {
+    "slice_len":   1,
+    "save_divide": 8,
+    "period":      "auto",
+    "token_limit": 50_000_000,
+    "drain_limit": 4096,
+    "miss_limit":  4,
+    "slice_limit": 1_000_000,
+    "sessions":    1,
+}
+SAVE_DIV_CODE = {2: 0, 4: 1, 8: 2}
+# Cycles between two slices that a test keeps free for its register reads
+IF_PERIOD_SLACK = 800
+FIRST_FAIL_OPEN = 0xFFFF_FFFF
+IF_FAIL_VALID   = 1 << 31
+
+
+def infield_settings(case, cfg, plan):
+    raw = dict(IF_DEFAULTS)
+    raw.update(case.get("infield") or {})
+    unknown = set(raw) - set(IF_DEFAULTS)
+    if unknown:
+        raise ValueError(f"unknown in-field settings {sorted(unknown)}")
+    settings = {key: (value if value == "auto" else to_int(value))
+                for key, value in raw.items()}
+    save_divide = settings["save_divide"]
+    if save_divide not in SAVE_DIV_CODE:
+        raise ValueError(f"save divide {save_divide}, not 2, 4 or 8")
+    if settings["period"] == "auto":
+        longest = max(nsn_model.slice_bound(cfg, item, save_divide) for item in plan)
+        settings["period"] = longest + IF_PERIOD_SLACK
+    return settings
+
+
+def infield_fault(case, cfg, plan, content, codewords, spec, taps, cut):
+    """Planted fault: codeword flips, stuck input run and expected end."""
+    item = case.get("infield_fault")
+    K = cfg.num_ckpts
+    flips = []
+    stuck = None
+    if not item:
+        return flips, stuck, (0, 0, 0, 0)
+
+    if "golden" in item:
+        which = str(item["golden"])
+        flip = to_int(item.get("xor", 1))
+        if which == "final":
+            offset, value = otp_image.OFS_FINAL, content.final ^ flip
+            end = (1, plan[-1].index, REASON_CODE["FINAL_FAIL"], IF_FAIL_VALID | K)
+        else:
+            j = to_int(which)
+            offset, value = otp_image.OFS_STREAM + 2 * j, content.goldens[j] ^ flip
+            end = (1, nsn_model.slice_of_ckpt(plan, j).index, REASON_CODE["CKPT_FAIL"],
+                   IF_FAIL_VALID | j)
+        for half in range(2):
+            word = otp_image.encode((value >> (32 * half)) & 0xFFFF_FFFF)
+            if word != codewords[offset + half]:
+                flips.append((offset + half, word ^ codewords[offset + half]))
+        return flips, stuck, end
+
+    if "word" in item:
+        offset = otp_image.word_offset(item["word"], cfg)
+        mask = 0
+        for bit in item["bits"]:
+            mask ^= 1 << to_int(bit)
+        flips.append((offset, mask))
+        _, status = otp_image.decode(codewords[offset] ^ mask)
+        if status != "ded":
+            raise ValueError("an in-field fault word must be a double-bit error")
+        reseed_base, mask_base, end_ofs = otp_image.stream_offsets(cfg)
+        ded = REASON_CODE["STREAM_DED"]
+        if offset <= otp_image.DESC_END:
+            return flips, stuck, (2, 0, REASON_CODE["DESC_DED"], FIRST_FAIL_OPEN)
+        if offset in (otp_image.OFS_FINAL, otp_image.OFS_FINAL + 1):
+            target = plan[-1]
+        elif offset < reseed_base:
+            target = nsn_model.slice_of_ckpt(plan, (offset - otp_image.OFS_STREAM) // 2)
+        elif offset < mask_base:
+            # a reseed acts in the window before its pattern's load
+            pattern = spec.reseeds[(offset - reseed_base) // 3][0]
+            target = nsn_model.slice_of_pattern(plan, pattern - 1)
+        elif offset < end_ofs:
+            target = nsn_model.slice_of_pattern(plan, spec.masks[(offset - mask_base) // 5][0])
+        else:
+            raise ValueError(f"word {item['word']} is outside the image")
+        return flips, stuck, (1, target.index, ded, FIRST_FAIL_OPEN)
+
+    if "stuck" in item:
+        fault = item["stuck"]
+        target = plan[to_int(fault["slice"])]
+        channel, value = to_int(fault["channel"]), to_int(fault.get("value", 0)) & 1
+        faulty = RunSpec(spec.cfg, spec.seed, spec.reseeds, spec.masks,
+                         stuck=[StuckInput(channel, value, target.first, target.last)])
+        bad = run_model(faulty, taps, cut)
+        failing = [j for j in target.ckpts if bad.checkpoints[j] != content.goldens[j]]
+        if failing:
+            end = (1, target.index, REASON_CODE["CKPT_FAIL"], IF_FAIL_VALID | failing[0])
+        elif target.final and bad.final != content.final:
+            end = (1, target.index, REASON_CODE["FINAL_FAIL"], IF_FAIL_VALID | K)
+        else:
+            raise SystemExit("error: the held scan input changes no signature of its slice")
+        stuck = {"channel": channel, "value": value, "slice": target.index,
+                 "misr": bad.misr_by_pat[target.last],
+                 "signatures": [(j, bad.checkpoints[j]) for j in target.ckpts]}
+        return flips, stuck, end
+
+    raise ValueError(f"unknown in-field fault {item}")
+
+
+def write_infield(path, case, cfg, result, spec, content, codewords, taps, cut):
+    plan = nsn_model.slice_plan(cfg, to_int((case.get("infield") or {}).get("slice_len", 1)))
+    settings = infield_settings(case, cfg, plan)
+    save_divide = settings["save_divide"]
+    sessions = nsn_model.session_signatures(result, plan)
+    flips, stuck, end = infield_fault(case, cfg, plan, content, codewords, spec, taps, cut)
+
+    lines = [f"# infield.hex : {case['name']}"]
+    header = [len(plan), settings["slice_len"], SAVE_DIV_CODE[save_divide],
+              settings["period"], settings["token_limit"], settings["drain_limit"],
+              settings["miss_limit"], settings["slice_limit"], settings["sessions"],
+              cfg.shift_len, cfg.divide, save_divide, cfg.pat_count, cfg.num_ckpts,
+              max(cfg.part_rst_cycles, 1), cfg.soft_shifts]
+    lines.append("H " + " ".join(f"{v:x}" for v in header))
+    for entry in sessions:
+        item = entry["slice"]
+        bound = nsn_model.slice_bound(cfg, item, save_divide)
+        first_ckpt = item.ckpts[0] if item.ckpts else 0
+        lines.append(f"S {item.index:x} {item.first:x} {item.count:x} {first_ckpt:x} "
+                     f"{len(item.ckpts):x} {int(item.final):x} {bound:x} {entry['misr']:016x}")
+        for j, signature in zip(item.ckpts, entry["signatures"]):
+            lines.append(f"C {item.index:x} {j:x} {signature:016x}")
+    for offset, mask in flips:
+        lines.append(f"F {offset:x} {mask:010x}")
+    if stuck:
+        lines.append(f"T {stuck['channel']:x} {stuck['value']:x} {stuck['slice']:x} "
+                     f"{stuck['misr']:016x}")
+        for j, signature in stuck["signatures"]:
+            lines.append(f"X {stuck['slice']:x} {j:x} {signature:016x}")
+    lines.append("R " + " ".join(f"{v:x}" for v in end))
+    path.write_text("\n".join(lines) + "\n")
+
+    return {
+        "slices": [{"first": e["slice"].first, "count": e["slice"].count,
+                    "ckpts": e["slice"].ckpts, "final": e["slice"].final,
+                    "bound": nsn_model.slice_bound(cfg, e["slice"], save_divide)}
+                   for e in sessions],
+        "settings": settings,
+        "end": {"kind": end[0], "slice": end[1], "reason": end[2], "first_fail": end[3]},
+    }
+
+
+# =============================================================================
 # Main flow
 # =============================================================================
 
@@ -498,6 +686,14 @@ def run_case(case, args, taps=None, cut=None, log=print):
         if cfg.mask_code:
             expected["mask_codes"] = [f"{c:04x}" for c in result.stimulus.mask_codes]
         expected["misr_known"] = result.misr_known
+    if case.get("infield") is not None:
+        if result is None or cfg.comp_mode:
+            raise SystemExit("error: an in-field case needs signatures and LBIST mode")
+        if reading.verdict != "pass":
+            raise SystemExit("error: the key-on run of an in-field case must pass")
+        content = otp_image.ImageContent(cfg, seed, final_golden, goldens, reseeds, masks)
+        expected["infield"] = write_infield(out / "infield.hex", case, cfg, result, spec,
+                                            content, codewords, taps, cut)
     (out / "expected.json").write_text(json.dumps(expected, indent=1) + "\n")
 
     check_intent(case, reading, cycles)

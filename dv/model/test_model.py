@@ -1169,3 +1169,256 @@ def test_comp_cases_with_synthetic_cut(taps, name, tmp_path):
             bits = expected_bits = result.stimulus.channel[int(phase, 16), int(edge, 16)]
             got = (int.from_bytes(bits.tobytes(), "little") >> int(channel, 16)) & 1
             assert got == int(value, 16), expected_bits
+
+
+# =============================================================================
+# In-field sessions
+# =============================================================================
+
+def padded_cut(length, unused=(29, 61, 93, 127)):
+    """Synthetic CUT whose chains all hold exactly length cells."""
+    cut = SynthCut(max_len=length, unused=unused)
+    domains = []
+    for chain in cut.chains["channels"]:
+        chain["flops"] = [f"c{chain['channel']}_f{j}" for j in range(length)]
+        domains += [chain["domain"]] * length
+    cut.flop_domain = np.array(domains)
+    cut.num_scan_flops = len(domains)
+    return cut
+
+
+def sliced_session(spec, taps, cut, slice_len, rng):
+    """A session run slice by slice, pattern by pattern, with the state held
+    between slices and an arbitrary functional state saved and restored.
+
+    Returns the checkpoint signatures and the MISR at the end of each slice.
+    """
+    cfg = spec.cfg
+    P, L, C = cfg.pat_count, cfg.shift_len, cfg.ckpt_interval
+    scan = nm.ScanMap(cut.chains)
+    prpg = nm.Prpg(taps, cfg.eff_budget)
+    prpg.load(spec.seed)
+    reseeds = dict(spec.reseeds)
+    pulses = cfg.pulses()
+    m = 0
+    checkpoints = []
+    slice_misr = []
+
+    def load_phase(phase):
+        if phase in reseeds:
+            prpg.load(reseeds[phase])
+        ring = prpg.r
+        rows = []
+        for _ in range(L):
+            prpg.advance()
+            rows.append(nm.int_to_bits(prpg.ch, nm.NUM_CHAINS))
+        return np.array(rows, dtype=np.uint8), ring
+
+    def pins_of(pattern, ring):
+        tp_en = cfg.tp_groups[cfg.tp_phase(pattern)] if cfg.tp_enable else 0
+        return {"i_xb_rnd": np.array([ring & 0xFFFF]), "i_tp_en": np.array([tp_en]),
+                "i_tp_rnd": np.array([(ring >> 16) & 0xFF]),
+                "i_xb_sel": np.array([cfg.xb_sel_word()])}
+
+    span = max(slice_len, 1) * C if C else P
+    for first in range(0, P, span):
+        last = min(first + span, P) - 1
+
+        # save shift: the functional state leaves, pattern first comes in
+        functional = rng.integers(0, 2, scan.num_flops).astype(bool)
+        bits, ring = load_phase(first)
+        saved = np.zeros((L, nm.NUM_CHAINS), dtype=np.uint8)
+        for c, rows in enumerate(scan.rows):
+            if rows is None:
+                continue
+            length = len(rows)
+            saved[:length, c] = functional[rows[::-1]]
+            saved[length:, c] = bits[:L - length, c]
+
+        for p in range(first, last + 1):
+            state = scan.load_state(bits[None], L)
+            response = np.asarray(cut.capture(state, pulses, pins_of(p, ring)))
+            if p < last:
+                bits, ring = load_phase(p + 1)
+                tail = bits
+            else:
+                # restore shift: the saved words come in behind the unload
+                tail = saved
+            samples = scan.unload(response, tail[None], L)[0]
+            mask = cfg.static_mask | nm.mask_for(spec.masks, p)
+            samples &= 1 - nm.int_to_bits(mask, nm.NUM_CHAINS)
+            for d in nm.pack_rows(samples[:, :64] ^ samples[:, 64:]).tolist():
+                m = nm.misr_step(m, d, taps.misr_poly64)
+            if C and (p + 1) % C == 0 and len(checkpoints) < cfg.num_ckpts:
+                checkpoints.append(m)
+        slice_misr.append(m)
+    return checkpoints, slice_misr
+
+
+def test_slice_plan():
+    cfg = nm.Config(pat_count=8, shift_len=32, ckpt_interval=2)
+    plan = nm.slice_plan(cfg, 1)
+    assert [(s.first, s.count, s.ckpts, s.final) for s in plan] == [
+        (0, 2, [0], False), (2, 2, [1], False), (4, 2, [2], False), (6, 2, [3], True)]
+    assert [(s.first, s.count) for s in nm.slice_plan(cfg, 0)] == [(s.first, s.count) for s in plan]
+
+    # fewer patterns than a slice remain: the last slice ends on the final alone
+    cfg.pat_count = 9
+    plan = nm.slice_plan(cfg, 2)
+    assert [(s.first, s.count, s.ckpts, s.final) for s in plan] == [
+        (0, 4, [0, 1], False), (4, 4, [2, 3], False), (8, 1, [], True)]
+    assert nm.slice_of_pattern(plan, 7).index == 1
+    assert nm.slice_of_ckpt(plan, 2).index == 1
+
+    # no checkpoints: the whole run is one slice
+    cfg.ckpt_interval = 0
+    assert [(s.first, s.count, s.final) for s in nm.slice_plan(cfg, 3)] == [(0, 9, True)]
+
+    # a session wrap repeats the plan
+    cfg.ckpt_interval = 3
+    order = nm.session_slices(nm.slice_plan(cfg, 1), 2)
+    assert [(s, item.first) for s, item in order] == [
+        (0, 0), (0, 3), (0, 6), (1, 0), (1, 3), (1, 6)]
+
+
+def test_hold_bound_examples():
+    # L = 512, N = 2, S = 8, one interval of 64 patterns: 4,096 save,
+    # 66,560 patterns, 128 soft start, 4,096 restore and 300, about 75,200
+    assert nm.hold_bound(512, 2, 8, 64, 64) == 4096 + 66560 + 128 + 4096 + 300
+    assert abs(nm.hold_bound(512, 2, 8, 64, 64) - 75_200) < 100
+    assert nm.hold_bound(512, 2, 8, 64, 64, drain=250) == 75_180 + 250
+
+    # no soft-start term at N = 4 and 8
+    assert nm.hold_bound(32, 4, 2, 4, 16) == 2 * 32 * 2 + 4 * 40 * 4 + 300
+    assert nm.hold_bound(32, 8, 8, 3, 16) == 2 * 32 * 8 + 3 * 40 * 8 + 300
+
+    # the soft-start term is capped by the shift edges of the slice
+    assert nm.hold_bound(32, 2, 8, 1, 64) == 512 + 80 + 2 * 32 + 300
+    assert nm.hold_bound(32, 2, 8, 4, 0) == 512 + 320 + 300
+
+    # the slice bound takes a capture window longer than 9N into account
+    cfg = nm.Config(pat_count=4, shift_len=32, div_sel=0, ckpt_interval=2,
+                    soft_shifts=16, pre_settle=15, post_settle=15,
+                    pulse_mode=[2, 2, 2, 2], gap=15)
+    item = nm.slice_plan(cfg, 1)[0]
+    period = 31 * 2 + nm.window_cycles(cfg)
+    assert period > 40 * 2
+    assert nm.slice_bound(cfg, item, 8) == nm.hold_bound(32, 2, 8, 2, 16, pattern_period=period)
+
+
+SESSION_SHAPES = [
+    # P, C, slice_len, divide code, reseed pattern, mask patterns
+    (8, 2, 1, 0, 4, (2, 6)),
+    (9, 2, 2, 1, 4, (4, 8)),
+    (9, 3, 1, 2, 3, (3,)),
+    (10, 2, 3, 0, 6, (6, 9)),
+]
+
+
+@pytest.mark.parametrize("shape", SESSION_SHAPES)
+def test_sliced_session_equals_keyon(taps, shape):
+    P, C, slice_len, divide, reseed, mask_patterns = shape
+    L = 16
+    cfg = nm.Config(pat_count=P, shift_len=L, ckpt_interval=C, div_sel=divide, budget=1,
+                    pulse_mode=[2, 1, 2, 0], tp_enable=1, tp_bound=[2, 5, 7],
+                    tp_groups=[0x01, 0x0F, 0xF0, 0xFF], xb_sel=[2, 2, 2, 2])
+    masks = [(p, (0x5 << (3 * n)) | (1 << (64 + n))) for n, p in enumerate(mask_patterns)]
+    spec = nm.RunSpec(cfg, 0x0123456789ABCDEF, [(reseed, 0xFEDCBA9876543210)], masks)
+    cut = padded_cut(L)
+    keyon = nm.run_model(spec, taps, cut)
+    plan = nm.slice_plan(cfg, slice_len)
+    # a reseed and a mask change land on the first pattern of a slice
+    assert any(item.first == reseed for item in plan)
+    assert any(item.first in mask_patterns for item in plan)
+
+    checkpoints, slice_misr = sliced_session(spec, taps, cut, slice_len,
+                                             np.random.default_rng(P + C))
+    assert checkpoints == keyon.checkpoints
+    expected = nm.session_signatures(keyon, plan)
+    assert slice_misr == [entry["misr"] for entry in expected]
+    assert slice_misr[-1] == keyon.final
+    for entry in expected:
+        assert entry["signatures"] == [keyon.checkpoints[j] for j in entry["slice"].ckpts]
+
+
+def test_short_chains_break_the_session(taps):
+    # Unpadded chains unload saved functional bits in the restore, which is
+    # why every chain must hold exactly L cells
+    cfg = nm.Config(pat_count=6, shift_len=16, ckpt_interval=2, budget=1,
+                    pulse_mode=[2, 2, 2, 2])
+    spec = nm.RunSpec(cfg, 0x1357)
+    cut = SynthCut(max_len=16)
+    keyon = nm.run_model(spec, taps, cut)
+    checkpoints, _ = sliced_session(spec, taps, cut, 1, np.random.default_rng(5))
+    assert checkpoints[0] != keyon.checkpoints[0]
+
+
+def test_stuck_input_changes_its_slice_only(taps):
+    cfg = nm.Config(pat_count=8, shift_len=16, ckpt_interval=2, budget=0,
+                    pulse_mode=[2, 2, 2, 2])
+    cut = padded_cut(16)
+    good = nm.run_model(nm.RunSpec(cfg, 0x2468), taps, cut)
+    item = nm.slice_plan(cfg, 1)[1]
+    bad = nm.run_model(nm.RunSpec(cfg, 0x2468, stuck=[nm.StuckInput(9, 0, item.first,
+                                                                   item.last)]), taps, cut)
+    assert bad.checkpoints[0] == good.checkpoints[0]
+    assert bad.checkpoints[1] != good.checkpoints[1]
+
+
+IF_CASES = ["if_n2", "if_n4", "if_n8", "if_base", "if_ckpt_fail", "if_final_fail",
+            "if_ded_golden", "if_ded_mask", "if_ded_desc", "if_stuck"]
+
+
+def read_infield(path):
+    lines = {}
+    for line in path.read_text().splitlines():
+        if line.startswith("#"):
+            continue
+        kind, *fields = line.split()
+        lines.setdefault(kind, []).append([int(f, 16) for f in fields])
+    return lines
+
+
+@pytest.mark.parametrize("name", IF_CASES)
+def test_infield_case_files(taps, name, tmp_path):
+    case = nsn_run.load_case(name)
+    args = nsn_run.argparse.Namespace(out=str(tmp_path), taps=TAPS_PATH, synthetic_cut=32,
+                                      netlist=None, chains=None)
+    expected, result = nsn_run.run_case(case, args, taps, padded_cut(32), log=lambda *a: None)
+    assert expected["verdict"] == "pass"
+    lines = read_infield(tmp_path / "infield.hex")
+    header = lines["H"][0]
+    cfg = result.cfg
+    plan = nm.slice_plan(cfg, case["infield"]["slice_len"])
+    assert header[0] == len(plan) and header[9] == cfg.shift_len and header[12] == cfg.pat_count
+    assert len(lines["S"]) == len(plan)
+    for fields, item in zip(lines["S"], plan):
+        assert fields[1:4] == [item.first, item.count, item.ckpts[0] if item.ckpts else 0]
+        assert fields[6] == nm.slice_bound(cfg, item, header[11])
+        assert fields[7] == result.misr_by_pat[item.last]
+    assert [(f[1], f[2]) for f in lines["C"]] == list(enumerate(result.checkpoints))
+    # the period leaves room for every slice
+    assert header[3] > max(f[6] for f in lines["S"])
+
+    kind, index, reason, first_fail = lines["R"][0]
+    fault = case.get("infield_fault")
+    if fault is None:
+        assert kind == 0 and "F" not in lines
+        return
+    image = otp.read_hex(tmp_path / "otp.hex")
+    base = nsn_run.otp_image.DEFAULT_BASE
+    for offset, mask in lines.get("F", []):
+        data, status = otp.decode(image[base + offset] ^ mask)
+        assert status == ("ok" if "golden" in fault else "ded")
+    if "golden" in fault:
+        j = fault["golden"]
+        assert (kind, reason) == ((1, nm.REASON_CODE["FINAL_FAIL"]) if j == "final"
+                                  else (1, nm.REASON_CODE["CKPT_FAIL"]))
+        assert index == (len(plan) - 1 if j == "final" else nm.slice_of_ckpt(plan, j).index)
+    elif "stuck" in fault:
+        assert index == fault["stuck"]["slice"] and lines["T"][0][2] == index
+        assert lines["X"][0][2] != result.checkpoints[lines["X"][0][1]]
+    elif fault["word"].startswith("desc"):
+        assert (kind, reason) == (2, nm.REASON_CODE["DESC_DED"])
+    else:
+        assert (kind, index, reason) == (1, 0, nm.REASON_CODE["STREAM_DED"])
