@@ -5,8 +5,9 @@
 
 State order: the scan flops of chains.json, channel by channel in the order of
 the file, each chain from its scan-in flop to its scan-out flop. Observation
-chains are part of the state like any other chain. Values are the Q pins of
-the flops, which is what shifts out of the chains.
+chains and the pad cells at the scan-in end of short chains are part of the
+state like any other flop. Values are the Q pins of the flops, which is what
+shifts out of the chains.
 """
 
 import hashlib
@@ -250,10 +251,14 @@ class CutSim:
         s_index = {n.name: i for i, n in enumerate(s_nodes)}
         self.flops = []
         domains = []
+        pads = []
         for chain in self.chains['channels']:
-            for name in chain['flops']:
+            count = chain.get('pads', 0)
+            for index, name in enumerate(chain['flops']):
                 self.flops.append(name)
                 domains.append(chain['domain'])
+                pads.append(index < count)
+        self.is_pad = np.array(pads, dtype=bool)
         self.num_scan_flops = len(self.flops)
         self.flop_domain = np.array(domains, dtype=np.int32)
         self.domains = sorted(set(domains))

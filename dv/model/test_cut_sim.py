@@ -5,7 +5,7 @@
 """Loads random states into the stitched netlist by shifting, pulses the
 capture clocks, unloads by shifting and compares every captured bit with
 CutSim. Runs under pytest or as a script. The netlist and chains.json must
-have been built first (make fixture)."""
+have been built first (make fixture), in NSN_FIXTURE or build/fixture."""
 
 import os
 import subprocess
@@ -15,7 +15,7 @@ from pathlib import Path
 import numpy as np
 
 ROOT = Path(__file__).resolve().parents[2]
-BUILD = ROOT / 'build' / 'fixture'
+BUILD = Path(os.environ.get('NSN_FIXTURE', ROOT / 'build' / 'fixture'))
 NETLIST = BUILD / 'cut_scan.v'
 CHAINS = BUILD / 'chains.json'
 FOURSTATE_HOOK = ROOT / 'tools' / 'fixture_gatesim.sh'
@@ -53,7 +53,6 @@ def make_run(cs, patterns, seed):
         'pulses': [PULSE_SETS[p % len(PULSE_SETS)] for p in range(patterns)],
         'si': np.zeros((patterns, shift_len, CHANNELS), dtype=bool),
     }
-    # Padding bits of short chains are random too
     run['si'][...] = rng.integers(0, 2, run['si'].shape).astype(bool)
     row = 0
     for chain in cs.chains['channels']:
@@ -165,11 +164,16 @@ def cross_check(simulator, patterns=PATTERNS, seed=SEED):
             if unknown[:, length - 1 - j, channel].any():
                 errors.append(f'X unloaded from {name}')
             got[row + j] = column
-        # Samples past the chain length are the stimulus of the next load
-        following = np.concatenate([run['si'][1:, :, channel], np.zeros((1, shift_len), dtype=bool)])
-        if length < shift_len and not np.array_equal(samples[:, length:, channel], following[:, :shift_len - length]):
-            errors.append(f'channel {channel}: padding samples do not match a chain of {length} flops')
+        # Every chain holds exactly L cells, the pad cells at its scan-in end
+        pads = chain.get('pads', 0)
+        if length != shift_len:
+            errors.append(f'channel {channel}: {length} cells, not {shift_len}')
+        if not all(name.startswith('pad_') == (j < pads) for j, name in enumerate(chain['flops'])):
+            errors.append(f'channel {channel}: pad cells are not the first {pads} cells')
         row += length
+    pad_rows = np.flatnonzero(cs.is_pad)
+    if not np.array_equal(got[pad_rows], run['state'][pad_rows]):
+        errors.append('a pad cell did not hold its loaded value through the capture')
     for channel in cs.chains['unused']:
         if samples[:, :, channel].any() or unknown[:, :, channel].any():
             errors.append(f'unused channel {channel} does not read 0')
@@ -188,7 +192,8 @@ def cross_check(simulator, patterns=PATTERNS, seed=SEED):
     if detected == 0:
         errors.append('a model run with one pulse short still matches the netlist')
 
-    summary = (f'{simulator}: {patterns} patterns, {cs.num_scan_flops} flops, '
+    summary = (f'{simulator}: {patterns} patterns, {cs.num_scan_flops} flops '
+               f'({len(pad_rows)} pad cells), '
                f'{int(mismatch.sum())} mismatches, {changed:.1%} of bits changed by capture, '
                f'{detected} mismatches against a model one pulse short')
     return summary, errors, changed
