@@ -11,7 +11,7 @@
 # Settings
 # ============================================================================
 TB_DIR       ?= dv/tb
-TB_OUT       ?= build/tb
+TB_OUT       ?= $(if $(BUILD),$(BUILD)/tb,build/tb)
 TB_SIM       ?= verilator
 TB_SEED      ?= 1
 TB_RAND      ?= 0
@@ -29,10 +29,11 @@ endif
 TB_RTL_F     ?= rtl/nsn.f
 TB_CUT_SRCS  := dv/fixture/cells.v dv/fixture/rtl/nsn_cut_sram.sv $(FIXTURE_OUT)/cut_scan.v
 TB_SRCS      := $(addprefix $(TB_DIR)/,tb_pkg.sv tb_apb_bfm.sv tb_otp_bfm.sv tb_pwr_bfm.sv \
-                  tb_axi_idle.sv tb_clk_mon.sv tb_top.sv tb_cover.sv)
-TB_INCS      := $(wildcard $(TB_DIR)/tb_tests_*.svh)
+                  tb_axi_idle.sv tb_clk_mon.sv tb_workload.sv tb_top.sv tb_cover.sv)
+TB_INCS      := $(wildcard $(TB_DIR)/tb_tests_*.svh) $(TB_DIR)/tb_if_harness.svh \
+                $(FIXTURE_OUT)/cut_state.svh
 TB_TESTS     := keyon_n2 keyon_n8 pwrgood_vs_sm reseed_indep sec_error ded_golden \
-                ded_desc unprogrammed stale_otp reset_midshift rails
+                ded_desc unprogrammed stale_otp reset_midshift rails if_session
 
 # Tests, sources and cases of each feature area add themselves here
 include $(wildcard $(TB_DIR)/tests_*.mk)
@@ -57,11 +58,13 @@ TB_CASES_stale_otp      := keyon_n2
 TB_CASES_reset_midshift := keyon_n2
 TB_CASES_rails          := keyon_n2
 TB_CASES_runtime        := runtime_full
+TB_CASES_if_session     := keyon_n2
 
 TB_ARGS_keyon_n8        := +OTP_LATENCY=5 +OTP_GRANT_PCT=60 +PWR_MODE=1 +PWR_DELAY=50
 TB_ARGS_reseed_indep    := +RESEED_PHASE=20
 TB_ARGS_stale_otp       := +OTP_LATENCY=9
 TB_ARGS_runtime         := +MAX_CYCLES=9200000
+TB_ARGS_if_session      := +MAX_CYCLES=200000
 
 # Cases whose model output has no stimulus file
 TB_NO_STIM              += runtime_full unprogrammed
@@ -84,7 +87,7 @@ tb_case_files = $(foreach c,$(call tb_cases,$(1)),$(TB_OUT)/$(c)/expected.hex)
 # C++ and tb_vl.mk compiles it.
 TB_VL_COMMON := --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
                 --timescale 1ps/1ps --x-initial unique --x-assign unique \
-                --top-module tb_top -j $(TB_JOBS) -I$(TB_DIR)
+                --top-module tb_top -j $(TB_JOBS) -I$(TB_DIR) -I$(FIXTURE_OUT)
 TB_VL_FLAGS  := --binary $(TB_VL_COMMON)
 TB_VL_COV    := --coverage-line --coverage-user $(TB_DIR)/tb_cov.vlt
 TB_VL_DIR    := $(TB_OUT)/vl
@@ -104,8 +107,8 @@ $(TB_VL_BIN): $(TB_ALL_SRCS) $(TB_DIR)/tb_vl.mk $(TB_DIR)/tb_cov.vlt
 	@rm -rf $(TB_VL_DIR)
 	$(call tb_vl_build,$(TB_VL_DIR),Vtb_top,,-f $(TB_RTL_F) $(TB_CUT_SRCS) $(TB_SRCS))
 
-$(TB_OUT)/tb_files.f: $(TB_RTL_F) $(TB_DIR)/tb.mk | $(TB_OUT)
-	{ echo "+incdir+$(TB_DIR)"; sed -e 's/\#.*//' $(TB_RTL_F); \
+$(TB_OUT)/tb_files.f: $(TB_RTL_F) $(TB_DIR)/tb.mk $(TB_INCS) | $(TB_OUT)
+	{ echo "+incdir+$(TB_DIR)"; echo "+incdir+$(FIXTURE_OUT)"; sed -e 's/\#.*//' $(TB_RTL_F); \
 	  for f in $(TB_CUT_SRCS) $(TB_SRCS); do echo $$f; done; } \
 	  | grep -v '^ *$$' > $@
 
@@ -121,7 +124,8 @@ TB_MODEL_SRCS := $(MODEL_RUN) $(addprefix dv/model/,nsn_model.py cube_solver.py 
 
 $(TB_OUT)/%/expected.hex: dv/tests/cases/%.yaml $(TB_MODEL_SRCS) $(FIXTURE_OUT)/cut_scan.v
 	mkdir -p $(TB_OUT)/$*
-	$(PYTHON) $(MODEL_RUN) $* --out $(TB_OUT)/$* > $(TB_OUT)/$*/model.log 2>&1 || \
+	$(PYTHON) $(MODEL_RUN) $* --out $(TB_OUT)/$* --netlist $(FIXTURE_OUT)/cut_scan.v \
+	  --chains $(FIXTURE_OUT)/chains.json > $(TB_OUT)/$*/model.log 2>&1 || \
 	  { tail -20 $(TB_OUT)/$*/model.log; exit 1; }
 
 # ============================================================================

@@ -29,6 +29,16 @@ module tb_cover
     input logic                   i_rvalid,
     input logic                   i_rready,
     input logic                   i_rlast,
+    input logic                   i_penable,
+    input logic                   i_pwrite,
+    input logic                   i_pready,
+    input logic                   i_pslverr,
+    input logic [           11:0] i_paddr,
+    input logic [           31:0] i_pwdata,
+    input logic [           31:0] i_prdata,
+    input logic                   i_pwr_req,
+    input logic                   i_pwr_gnt,
+    input logic                   i_if_toggle,
 
     // Nets inside the block, listed in the bind statement below
     input cfg_t                   i_cfg,
@@ -46,6 +56,7 @@ module tb_cover
 );
 
   localparam int unsigned CLK_HALF = 2604 / 2;
+  localparam int unsigned IF_WRAP = 16;
 
   // ==========================================================================
   // Covergroups
@@ -150,6 +161,42 @@ module tb_cover
     }
   endgroup
 
+  // In-field testing. Outcomes are numbered as in cg_if_outcome below.
+  covergroup cg_if_divide with function sample (div_e divide, logic [1:0] save);
+    cp_divide: coverpoint divide {bins n2 = {DIV_2, 2'd3}; bins n4 = {DIV_4}; bins n8 = {DIV_8};}
+    cp_save: coverpoint save {bins s2 = {2'd0, 2'd3}; bins s4 = {2'd1}; bins s8 = {2'd2};}
+  endgroup
+
+  covergroup cg_if_slice with function sample (int unsigned kind);
+    cp_kind: coverpoint kind {
+      bins length_1 = {1}; bins length_2 = {2}; bins session_wrap = {IF_WRAP};
+    }
+  endgroup
+
+  covergroup cg_if_outcome with function sample (int unsigned outcome);
+    cp_outcome: coverpoint outcome {
+      bins slice_pass = {0};
+      bins token_skip = {1};
+      bins drain_skip = {2};
+      bins missed = {3};
+      bins abort_before_save = {4};
+      bins abort_from_save = {5};
+      bins wdog_before_save = {6};
+      bins wdog_from_save = {7};
+      bins ckpt_fail = {8};
+      bins final_fail = {9};
+      bins stream_ded = {10};
+      bins desc_ded = {11};
+      bins crc = {12};
+      bins rst_in_slice = {13};
+      bins rst_between_slices = {14};
+      bins axi_rst_before_ack = {15};
+      bins axi_rst_after_ack = {16};
+      bins start_refused = {17};
+      bins write_refused = {18};
+    }
+  endgroup
+
   cg_divide_budget  divide_budget_cov = new;
   cg_pulse_mode     pulse_mode_cov = new;
   cg_abort_phase    abort_phase_cov = new;
@@ -160,6 +207,9 @@ module tb_cover
   cg_reset_traffic  reset_traffic_cov = new;
   cg_reset_access   reset_access_cov = new;
   cg_jtag_in_system jtag_in_system_cov = new;
+  cg_if_divide      if_divide_cov = new;
+  cg_if_slice       if_slice_cov = new;
+  cg_if_outcome     if_outcome_cov = new;
 
   // ==========================================================================
   // Run events
@@ -444,6 +494,112 @@ module tb_cover
     traffic_q   <= i_psel || axi_traffic || i_tap_req || i_test_mode;
   end
 
+  // ==========================================================================
+  // In-field outcomes at the pins and in IF_STATUS
+  // ==========================================================================
+  // In-field testing counts as enabled from an accepted enable until a read
+  // of IF_STATUS shows it inactive or the block is reset. An attempt runs
+  // from the rise of the power request to its fall, and its grant and test
+  // mode tell a token skip from a drain skip and an end before the first
+  // save edge from one after it.
+  localparam logic [11:0] IF_CTRL_ADDR = 12'h0C0;
+  localparam logic [11:0] IF_STATUS_ADDR = 12'h0D8;
+  localparam logic [11:0] IF_SESSIONS_ADDR = 12'h0E0;
+
+  bit         if_enabled = 1'b0;
+  logic [1:0] if_save = 2'd0;
+  logic [3:0] if_length = 4'd1;
+  bit         attempt_gnt = 1'b0;
+  bit         attempt_test = 1'b0;
+  bit         last_gnt = 1'b0;
+  bit         last_test = 1'b0;
+  logic       pwr_req_q = 1'b0;
+  logic       if_toggle_q = 1'b0;
+  logic       if_rst_n_q = 1'b0;
+  logic       if_axi_rst_n_q = 1'b0;
+
+  function automatic int unsigned if_end_outcome(input logic [3:0] reason);
+    unique case (reason)
+      4'd12:   return 3;
+      4'd5:    return last_test ? 5 : 4;
+      4'd13:   return last_test ? 7 : 6;
+      4'd1:    return 8;
+      4'd2:    return 9;
+      4'd4:    return 10;
+      4'd3:    return 11;
+      4'd11:   return 12;
+      default: return 0;
+    endcase
+  endfunction
+
+  always @(posedge i_clk) begin
+    bit access;
+    access = i_psel && i_penable && i_pready;
+
+    if (!i_rst_n) begin
+      if (if_rst_n_q && if_enabled) begin
+        if_outcome_cov.sample(i_pwr_req ? 13 : 14);
+      end
+      if_enabled = 1'b0;
+    end else begin
+      if (!i_axi_rst_n && if_axi_rst_n_q && if_enabled && i_pwr_req) begin
+        if_outcome_cov.sample(attempt_test ? 16 : 15);
+      end
+
+      // attempts
+      if (i_pwr_req && !pwr_req_q) begin
+        attempt_gnt  = 1'b0;
+        attempt_test = 1'b0;
+      end
+      attempt_gnt  = attempt_gnt || (i_pwr_req && i_pwr_gnt);
+      attempt_test = attempt_test || (i_pwr_req && i_test_mode);
+      if (!i_pwr_req && pwr_req_q) begin
+        last_gnt  = attempt_gnt;
+        last_test = attempt_test;
+      end
+
+      // completed slices
+      if (if_enabled && i_if_toggle !== if_toggle_q) begin
+        if_divide_cov.sample(i_cfg.div_sel, if_save);
+        if_slice_cov.sample(32'(if_length));
+      end
+
+      // register accesses
+      if (access && i_pwrite && i_pslverr && if_enabled) begin
+        if_outcome_cov.sample(18);
+      end
+      if (access && i_pwrite && !i_pslverr && i_paddr == IF_CTRL_ADDR) begin
+        if_enabled = i_pwdata[0];
+        if (i_pwdata[0]) begin
+          if_save   = i_pwdata[9:8];
+          if_length = (i_pwdata[7:4] == 4'd0) ? 4'd1 : i_pwdata[7:4];
+        end
+      end
+      if (access && !i_pwrite && i_paddr == IF_SESSIONS_ADDR && i_prdata != '0) begin
+        if_slice_cov.sample(IF_WRAP);
+      end
+      if (access && !i_pwrite && i_paddr == IF_STATUS_ADDR) begin
+        if (i_prdata[17]) begin
+          if_outcome_cov.sample(17);
+        end
+        if (i_prdata[0] && i_prdata[15:8] != '0) begin
+          if_outcome_cov.sample(last_gnt ? 2 : 1);
+        end else if (i_prdata[0] && i_prdata[3:2] == 2'b11) begin
+          if_outcome_cov.sample(0);
+        end else if (!i_prdata[0] && if_enabled) begin
+          if (if_end_outcome(i_prdata[7:4]) != 0) begin
+            if_outcome_cov.sample(if_end_outcome(i_prdata[7:4]));
+          end
+          if_enabled = 1'b0;
+        end
+      end
+    end
+    pwr_req_q      = i_pwr_req;
+    if_toggle_q    = i_if_toggle;
+    if_rst_n_q     = i_rst_n;
+    if_axi_rst_n_q = i_axi_rst_n;
+  end
+
 endmodule
 
 // ============================================================================
@@ -473,6 +629,16 @@ bind tb_top tb_cover u_cover (
     .i_rvalid     (part_rvalid),
     .i_rready     (part_rready),
     .i_rlast      (part_rlast),
+    .i_penable    (penable),
+    .i_pwrite     (pwrite),
+    .i_pready     (pready),
+    .i_pslverr    (pslverr),
+    .i_paddr      (paddr),
+    .i_pwdata     (pwdata),
+    .i_prdata     (prdata),
+    .i_pwr_req    (pwr_req),
+    .i_pwr_gnt    (pwr_gnt),
+    .i_if_toggle  (if_toggle),
     .i_cfg        (u_dut.cfg),
     .i_run_start  (u_dut.run_start),
     .i_source     (u_dut.source),

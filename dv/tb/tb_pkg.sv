@@ -40,6 +40,17 @@ package tb_pkg;
   localparam logic [11:0] REG_ECC_DED_ADDR = 12'h0B8;
   localparam logic [11:0] REG_PAT_DONE = 12'h0BC;
   localparam logic [11:0] REG_CKPT_BUF = 12'h100;
+  localparam logic [11:0] REG_IF_CTRL = 12'h0C0;
+  localparam logic [11:0] REG_IF_PERIOD = 12'h0C4;
+  localparam logic [11:0] REG_IF_TOKEN_LIMIT = 12'h0C8;
+  localparam logic [11:0] REG_IF_DRAIN_LIMIT = 12'h0CC;
+  localparam logic [11:0] REG_IF_MISS_LIMIT = 12'h0D0;
+  localparam logic [11:0] REG_IF_SLICE_LIMIT = 12'h0D4;
+  localparam logic [11:0] REG_IF_STATUS = 12'h0D8;
+  localparam logic [11:0] REG_IF_SLICES = 12'h0DC;
+  localparam logic [11:0] REG_IF_SESSIONS = 12'h0E0;
+  localparam logic [11:0] REG_IF_FIRST_FAIL = 12'h0E4;
+  localparam logic [11:0] REG_IF_CLEAR = 12'h0E8;
   localparam logic [11:0] REG_UNMAPPED = 12'h0FC;
 
   localparam logic [31:0] IDCODE_VAL = 32'h1A5B_1001;
@@ -60,6 +71,28 @@ package tb_pkg;
   localparam int unsigned ST_SEC_SEEN = 13;
   localparam int unsigned ST_DED_SEEN = 14;
   localparam int unsigned ST_SOURCE_LSB = 16;
+
+  // IF_CTRL fields and reset value
+  localparam int unsigned IF_CTRL_ENABLE = 0;
+  localparam int unsigned IF_CTRL_SLICE_LEN_LSB = 4;
+  localparam int unsigned IF_CTRL_SAVE_DIV_LSB = 8;
+  localparam logic [31:0] IF_CTRL_RESET = 32'h0000_0210;
+
+  // Reset values of the other in-field registers
+  localparam logic [31:0] IF_PERIOD_RESET = 32'd384_000;
+  localparam logic [31:0] IF_DRAIN_LIMIT_RESET = 32'd4_096;
+  localparam logic [31:0] IF_MISS_LIMIT_RESET = 32'd4;
+  localparam logic [31:0] IF_SLICE_LIMIT_RESET = 32'd1_000_000;
+
+  // IF_STATUS fields
+  localparam int unsigned IF_ST_ACTIVE = 0;
+  localparam int unsigned IF_ST_IN_SLICE = 1;
+  localparam int unsigned IF_ST_RESULT_VALID = 2;
+  localparam int unsigned IF_ST_LAST_PASS = 3;
+  localparam int unsigned IF_ST_REASON_LSB = 4;
+  localparam int unsigned IF_ST_MISSES_LSB = 8;
+  localparam int unsigned IF_ST_FAIL = 16;
+  localparam int unsigned IF_ST_START_REFUSED = 17;
 
   // Key-on states
   localparam logic [2:0] STATE_IDLE = 3'd0;
@@ -86,6 +119,9 @@ package tb_pkg;
   localparam logic [3:0] REASON_RUN_WDOG = 4'd7;
   localparam logic [3:0] REASON_NO_GOLDEN = 4'd8;
   localparam logic [3:0] REASON_DESC_INVALID = 4'd9;
+  localparam logic [3:0] REASON_CRC = 4'd11;
+  localparam logic [3:0] REASON_MISSED = 4'd12;
+  localparam logic [3:0] REASON_SLICE_WDOG = 4'd13;
 
   // ==========================================================================
   // Error reporting

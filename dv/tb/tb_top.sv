@@ -69,6 +69,9 @@ module tb_top;
   logic                          fail_rail;
   logic                          busy;
   logic                          irq;
+  logic                          if_pass_rail;
+  logic                          if_fail_rail;
+  logic                          if_toggle;
   logic                          pwr_req;
   logic                          pwr_gnt;
   logic                          otp_req;
@@ -226,6 +229,9 @@ module tb_top;
       .o_fail_rail    (fail_rail),
       .o_busy         (busy),
       .o_irq          (irq),
+      .o_if_pass_rail (if_pass_rail),
+      .o_if_fail_rail (if_fail_rail),
+      .o_if_toggle    (if_toggle),
       .o_pwr_req      (pwr_req),
       .i_pwr_gnt      (pwr_gnt),
       .o_otp_req      (otp_req),
@@ -336,6 +342,25 @@ module tb_top;
   assign netlist_clk = cut_lite ? '0 : cut_clk;
   assign chain_so    = cut_lite ? lite_so : netlist_so;
 
+  // Functional inputs come from the workload once a test turns it on, and
+  // hold the values of chains.json in test mode
+  logic                   wl_on = 1'b0;
+  logic [           15:0] wl_adc_data;
+  logic                   wl_adc_valid;
+  logic                   wl_cfg_we;
+  logic [            4:0] wl_cfg_addr;
+  logic [           31:0] wl_cfg_wdata;
+  logic                   wl_drive;
+  logic [           15:0] cut_adc_data;
+  logic                   cut_adc_valid;
+  logic                   cut_det_valid;
+  logic [            4:0] cut_peak_bin;
+  logic [           15:0] cut_crc;
+
+  assign wl_drive      = wl_on && test_mode !== 1'b1;
+  assign cut_adc_data  = wl_drive ? wl_adc_data : adc_data;
+  assign cut_adc_valid = wl_drive ? wl_adc_valid : adc_valid;
+
   nsn_cut u_cut (
       .i_clk      (netlist_clk),
       .i_se       (scan_en),
@@ -347,14 +372,65 @@ module tb_top;
       .i_xb_rnd   (xb_rnd),
       .i_tp_en    (tp_en),
       .i_tp_rnd   (tp_rnd),
-      .i_adc_data (adc_data),
-      .i_adc_valid(adc_valid),
-      .i_cfg_we   (1'b0),
-      .i_cfg_addr (5'd0),
-      .i_cfg_wdata(32'd0),
-      .o_det_valid(),
-      .o_peak_bin (),
-      .o_crc      ()
+      .i_adc_data (cut_adc_data),
+      .i_adc_valid(cut_adc_valid),
+      .i_cfg_we   (wl_drive && wl_cfg_we),
+      .i_cfg_addr (wl_drive ? wl_cfg_addr : 5'd0),
+      .i_cfg_wdata(wl_drive ? wl_cfg_wdata : 32'd0),
+      .o_det_valid(cut_det_valid),
+      .o_peak_bin (cut_peak_bin),
+      .o_crc      (cut_crc)
+  );
+
+  // ==========================================================================
+  // Reference copy and workload
+  // ==========================================================================
+  // The reference copy gets the functional edges of the netlist and nothing
+  // else: the capture clocks gated by test mode as it was in the low phase
+  // before each edge, so the gate output cannot glitch.
+  logic                   ref_on = 1'b0;
+  logic                   ref_enable = 1'b0;
+  logic [NUM_DOMAINS-1:0] ref_clk;
+  logic                   ref_det_valid;
+  logic [            4:0] ref_peak_bin;
+  logic [           15:0] ref_crc;
+
+  always @(negedge clk) begin
+    ref_enable <= ref_on && test_mode === 1'b0;
+  end
+
+  assign ref_clk = netlist_clk & {NUM_DOMAINS{ref_enable}};
+
+  nsn_cut u_cut_ref (
+      .i_clk      (ref_clk),
+      .i_se       ('0),
+      .i_si       ('0),
+      .o_so       (),
+      .i_rst_n    (part_rst_n),
+      .i_test_mode(1'b0),
+      .i_xb_sel   ('0),
+      .i_xb_rnd   ('0),
+      .i_tp_en    ('0),
+      .i_tp_rnd   ('0),
+      .i_adc_data (wl_adc_data),
+      .i_adc_valid(wl_adc_valid),
+      .i_cfg_we   (wl_cfg_we),
+      .i_cfg_addr (wl_cfg_addr),
+      .i_cfg_wdata(wl_cfg_wdata),
+      .o_det_valid(ref_det_valid),
+      .o_peak_bin (ref_peak_bin),
+      .o_crc      (ref_crc)
+  );
+
+  tb_workload u_workload (
+      .i_clk       (ref_clk[0]),
+      .i_enable    (wl_on),
+      .i_part_rst_n(part_rst_n),
+      .o_adc_data  (wl_adc_data),
+      .o_adc_valid (wl_adc_valid),
+      .o_cfg_we    (wl_cfg_we),
+      .o_cfg_addr  (wl_cfg_addr),
+      .o_cfg_wdata (wl_cfg_wdata)
   );
 
   for (genvar c = 0; c < NUM_CHAINS; c++) begin : g_lite
@@ -660,22 +736,29 @@ module tb_top;
     shift_edges = 0;
   end
 
-  // Every domain pulses at a shift edge, so domain 0 marks them
+  // Every domain pulses at a shift edge, so domain 0 marks them. An in-field
+  // slice compares only its own phases of the run (stim_offset edges in, for
+  // stim_window edges), because it ends with a restore instead of a load.
+  int unsigned stim_offset = 0;
+  int unsigned stim_window = '1;
+
   always @(posedge cut_clk[0]) begin
+    int unsigned edge_index;
     if (test_mode === 1'b1 && scan_en[0] === 1'b1) begin
-      if (stim_case >= 0 && shift_edges < STIM_MAX) begin
-        stim_seen[stim_case][shift_edges] = chain_si_before_edge;
-        if (shift_edges < stim_count[stim_case] &&
-            chain_si_before_edge !== stim_expected[stim_case][shift_edges]) begin
+      edge_index = shift_edges + stim_offset;
+      if (stim_case >= 0 && shift_edges < stim_window && edge_index < STIM_MAX) begin
+        stim_seen[stim_case][edge_index] = chain_si_before_edge;
+        if (edge_index < stim_count[stim_case] &&
+            chain_si_before_edge !== stim_expected[stim_case][edge_index]) begin
           stim_mismatches++;
           if (stim_mismatches <= 4) begin
             tb_error($sformatf(
                      "STIM: case %0d phase %0d edge %0d: chains %032h, model %032h",
                      stim_case,
-                     shift_edges / stim_len[stim_case],
-                     shift_edges % stim_len[stim_case],
+                     edge_index / stim_len[stim_case],
+                     edge_index % stim_len[stim_case],
                      chain_si_before_edge,
-                     stim_expected[stim_case][shift_edges]
+                     stim_expected[stim_case][edge_index]
                      ));
           end
         end
@@ -1306,6 +1389,8 @@ module tb_top;
   `include "tb_tests_comp.svh"
   `include "tb_tests_tap.svh"
   `include "tb_tests_wdog.svh"
+  `include "tb_tests_if.svh"
+  `include "tb_if_harness.svh"
 
   initial begin : main
     int unsigned     value;
@@ -1391,6 +1476,7 @@ module tb_top;
       "reset_midshift":                                  test_reset_midshift();
       "rails":                                           test_rails();
       "runtime":                                         test_runtime();
+      "if_session":                                      test_if_session();
       default: begin
         bit handled;
         handled = 1'b0;
@@ -1399,6 +1485,7 @@ module tb_top;
         if (!handled) run_tests_comp(test_name, handled);
         if (!handled) run_tests_tap(test_name, handled);
         if (!handled) run_tests_wdog(test_name, handled);
+        if (!handled) run_tests_if(test_name, handled);
         if (!handled) $fatal(1, "unknown test %s", test_name);
       end
     endcase
@@ -1425,6 +1512,20 @@ module tb_top;
   assert property (@(posedge clk) disable iff (block_in_reset) pass_rail |-> done)
   else begin
     tb_error($sformatf("pass rail without o_done"));
+  end
+
+  // In-field rails are complementary and rest at fail in reset
+  a_if_rails_complement :
+  assert property (@(posedge clk) disable iff (block_in_reset) if_pass_rail !== if_fail_rail)
+  else begin
+    tb_error($sformatf("in-field rails read (%b, %b)", if_pass_rail, if_fail_rail));
+  end
+
+  a_if_rails_reset :
+  assert property (@(posedge clk) (rst_low_edges > RELEASE_EDGES) |->
+    (!if_pass_rail && if_fail_rail))
+  else begin
+    tb_error($sformatf("in-field rails (%b, %b) not at rest in reset", if_pass_rail, if_fail_rail));
   end
 
   a_fail_while_pending :
@@ -1483,6 +1584,9 @@ module tb_top;
         busy,
         pass_rail,
         fail_rail,
+        if_pass_rail,
+        if_fail_rail,
+        if_toggle,
         pwr_req,
         test_mode,
         scan_en,
@@ -1493,7 +1597,23 @@ module tb_top;
       }
   ))
   else begin
-    tb_error($sformatf("control output unknown"));
+    tb_error($sformatf(
+             "control output unknown: done %b busy %b rails %b%b in-field rails %b%b toggle %b power %b test %b scan %b partition reset %b OTP %b irq %b chains %h",
+             $sampled(done),
+             $sampled(busy),
+             $sampled(pass_rail),
+             $sampled(fail_rail),
+             $sampled(if_pass_rail),
+             $sampled(if_fail_rail),
+             $sampled(if_toggle),
+             $sampled(pwr_req),
+             $sampled(test_mode),
+             $sampled(scan_en),
+             $sampled(part_rst_n),
+             $sampled(otp_req),
+             $sampled(irq),
+             $sampled(chain_si)
+             ));
   end
 
   // Effect of a held block reset
