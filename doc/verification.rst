@@ -115,7 +115,58 @@ comp_short_ckpt         a 6-cycle compression window and checkpoint windows
                         stretched to 9 cycles, on the shift-period grid
 wdog_run                run watchdog expiry after the grant with RUN_WDOG
                         reason, the verdict bound, then a full run
+if_slices_n2, _n4, _n8  in-field sessions at N = 2, 4 and 8 with save
+                        divides of 8, 2 and 4 and slices of one and two
+                        checkpoint intervals, a reseed and a mask record on
+                        slice boundaries, two sessions at N = 2, then a
+                        disable between slices
+if_token_limit,         a late grant and a drain past its limit skip the
+if_drain_limit          slice with the partition undisturbed, then a slice
+                        passes
+if_miss_limit           consecutive skips end the session with MISSED
+if_abort_drain,         abort and slice watchdog while the fence drains
+if_wdog_drain
+if_abort_save           abort at save edge 20 of 32, decided at the slice's
+                        checkpoint
+if_wdog_save,           slice watchdog after the save and in its middle, the
+if_wdog_in_save         save completed, restore and partition reset
+if_ckpt_fail,           checkpoint and final mismatch, double-bit errors in
+if_final_fail,          a golden, a mask record and the descriptor, each
+if_ded_golden,          planted in the OTP model after the key-on run
+if_ded_mask,
+if_ded_desc
+if_crc                  a bit flipped in the save buffer model, restore CRC
+                        error and partition reset
+if_rst_slice,           i_rst_n in a slice and between slices, an APB access
+if_rst_between          in the first cycle after the reset
+if_axi_rst_drain,       i_axi_rst_n with reads outstanding in the drain and
+if_axi_rst_ack          after the acknowledge
+if_start_refused,       start requests, TAP accesses and configuration
+if_cfg_refused          writes while in-field testing is enabled
+if_disable              a disable in mid-slice takes effect at the slice's
+                        end
+if_trst                 TRST* and Test-Logic-Reset in a slice, IDCODE read
+                        right after each
+if_stuck                a scan input held at 0 for one slice: the model's
+                        failing checkpoint, partition reset before the
+                        clocks resume
 ======================= =====================================================
+
+Every in-field test first runs a passing key-on run of its case, after an
+enable that must be refused because no key-on run has passed yet. In each
+slice it checks, from the pins, the stimulus at every pattern shift edge
+against the model's key-on stimulus, the restore words against the save
+samples in write order, one test-mode window, that all four domains stop
+at one edge before test mode rises and resume at one edge after it falls,
+and the partition reset at that edge. For a passing slice it then checks
+the checkpoint signatures in CKPT_BUF, MISR, CKPT_COUNT, PAT_DONE,
+IF_SLICES, IF_SESSIONS, IF_STATUS, the in-field rails and o_if_toggle
+against the model's key-on run, cut into slices. The hold time is taken
+from the fall of o_part_arready (the close request, with an idle partition
+port) to its rise (the fence opening) and must not exceed the bound of
+the specification, whose drain term is the part up to the last functional
+edge. The model writes the slices, their bounds and the expected outcome
+into ``infield.hex`` beside ``otp.hex`` and ``expected.hex``.
 
 The six-instance testbench ``tb_six`` runs six blocks on one token
 arbiter, each with its own fixture CUT, OTP and APB models, on the
@@ -267,8 +318,43 @@ in_system                    in-system run
 u_acc.tap_req                TAP request in flight
 ============================ ==================================================
 
+The in-field cover points are listed below. They are taken at the pins
+and from the APB accesses, with no net inside the block.
+
+===================== ======================================== ==================================
+Covergroup            Bins                                     Sampled
+===================== ======================================== ==================================
+cg_if_divide          divide N = 2, 4, 8; save divide 2, 4, 8  at each change of o_if_toggle while
+                                                               enabled, N from the record in force
+                                                               and the save divide from the enable
+cg_if_slice           slice length 1 and 2; session wrap       the length at each change of
+                                                               o_if_toggle, the wrap at a nonzero
+                                                               read of IF_SESSIONS
+cg_if_outcome         passing slice; token limit skip; drain   at each read of IF_STATUS, and at
+                      limit skip; IF_MISS_LIMIT; abort and     the pins for the resets, with the
+                      slice watchdog before and from the       grant and test mode of the last
+                      first save edge; CKPT_FAIL; FINAL_FAIL;  attempt
+                      STREAM_DED; DESC_DED; CRC; i_rst_n in
+                      and between slices; i_axi_rst_n before
+                      and after the acknowledge; start
+                      refused; write refused
+===================== ======================================== ==================================
+
+In-field testing counts as enabled from an accepted enable until a read
+of IF_STATUS shows it inactive or i_rst_n falls. A skip is a read with
+ACTIVE and MISSES set, a token skip when the last attempt had no grant and
+a drain skip otherwise. An abort or slice watchdog counts as from the first
+save edge when test mode rose in the last attempt. A reset counts as in a
+slice when o_pwr_req is high as it is asserted. A TAP access while
+in-field testing is enabled is an in-system one and is counted by
+cg_jtag_in_system.
+
 7 Not Covered
 =============
 
 The synthesized netlist has not been simulated, and layout, hold timing and
 equivalence checks have not been run.
+
+The abort from the first save edge is tested at edge 20 of 32,
+because the fixture's chains hold 32 cells and a longer shift length
+would break the rule that every chain holds exactly L cells.
