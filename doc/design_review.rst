@@ -289,3 +289,89 @@ specification, and each covering test fails on the design before the fix.
        refusal, and the reset level only holds back a launch.
      - Proofs ``acc_cdc`` and ``acc_cdc_done`` with their assertion
        testbenches, top-level ``tap_rst_clk``, ``unit-tb_nsn_tap``.
+
+4 Review of the In-Field LBIST Change
+=====================================
+
+The periodic in-field test with state save and restore was reviewed with
+the requirements and the whole plan before its design work. The findings
+below are fixed in the specification (section 14), and each names the test
+or run that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-18
+     - Slice entry with the clocks still running and test mode off: the
+       fence acknowledge asserted the partition reset under the key-on rule,
+       so the save read out a reset partition. Raising test mode before the
+       stop let functional edges capture X-bounded values, and at the exit
+       the clocks resumed before test mode fell and before the CRC decision.
+     - high
+     - Entry is acknowledge, clock stop at one edge, test mode at the first
+       edge that no domain sees, then scan enable. Exit is scan enable low,
+       test mode low with the clocks stopped, checkpoint and CRC decided,
+       clocks resumed at one edge and the fence opened at or after it. An
+       in-field flag cleared by i_rst_n holds the partition reset off
+       through a slice unless the decision asserts it.
+     - Top-level ``if_session`` (pin checks: one stop and one resume edge,
+       no pulse at a test-mode edge, no partition reset), every ``if_*``
+       test (one test-mode window, stop before and resume after it);
+       ``unit-tb_nsn_kon`` (order cycle by cycle); proof ``occ_pulses``
+       (every domain stops and resumes at the same edge, no other pulse).
+   * - DR-19
+     - SRAM read data after a slice: with only writes blocked, random reads
+       during the shifts left the read port at a random word, and the first
+       functional edge after the resume took it instead of the data read
+       before the stop.
+     - high
+     - Every non-scan storage element is frozen while test mode is high:
+       SRAMs are neither read nor written, non-scan flops hold. The
+       specification states the rule for the partition and the fixture is
+       built that way.
+     - Top-level ``if_session``: the first read data after each resume
+       equals the data read at the stop edge and that of the clock-stalled
+       reference copy, whose whole state is compared after every slice.
+   * - DR-20
+     - Six instances share the token. While five run key-on, a short token
+       limit skips the slices of an instance already in in-field testing,
+       and a good partition reports missed. Six instances at a 1 ms period
+       also need more than the period.
+     - high
+     - The token wait does not hold the partition, so IF_TOKEN_LIMIT resets
+       to the start watchdog's value and a late grant only delays the
+       slice. The specification states the period rule for all enabled
+       instances and the detection latency.
+     - ``make six`` (``six_if_keyon``, ``six_if_queue``); top-level
+       ``if_token_limit``.
+   * - DR-21
+     - A scan-in leg stuck at 0: save and restore both pass through it, so
+       the chain comes back all 0 while the two CRCs agree. The checkpoint
+       fails, yet the partition resumed from a corrupt state.
+     - high
+     - The partition resumes without a reset only after a passing
+       checkpoint and equal CRCs. Every other outcome asserts the partition
+       reset before the clocks resume.
+     - Top-level ``if_stuck`` (the model's failing checkpoint, partition
+       reset before the resume edge), ``if_ckpt_fail``, ``if_crc``.
+   * - DR-22
+     - No point of no return: an abort or watchdog in the drain restored
+       the previous slice's words with a stale equal CRC, an abort in the
+       middle of the save left stale words, and i_axi_rst_n in the drain
+       left the partition waiting for read bursts that never return.
+     - medium
+     - The first save edge is the point of no return. Before it an abort,
+       watchdog or drain limit skips the slice with the clocks running, and
+       i_axi_rst_n before the acknowledge resets the partition as outside a
+       run. From it on the save completes and the restore always runs. The
+       buffer counter and both CRCs clear at every slice start.
+     - Top-level ``if_abort_drain``, ``if_wdog_drain``,
+       ``if_axi_rst_drain``, ``if_axi_rst_ack``, ``if_abort_save``,
+       ``if_wdog_save``, ``if_drain_limit``; ``unit-tb_nsn_sav`` (clear at
+       slice start), ``unit-tb_nsn_kon``.

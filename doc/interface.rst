@@ -1274,7 +1274,12 @@ TAP access while enabled           refused with LOCKOUT, as for a key-on run
 ================================== ==========================================
 
 The abort is i_sm_abort or CTRL.ABORT. The slice watchdog counts
-IF_SLICE_LIMIT cycles from the grant to the fence opening.
+IF_SLICE_LIMIT cycles from the grant to the fence opening. Two more limits
+keep a slice bounded when the sequencer stops answering. A slice cut by the
+watchdog whose restore has not ended 16 x SAVE_DEPTH + 1,024 cycles after
+the cut is ended as a SLICE_WDOG fail with the partition reset, and a
+sequencer that has not reported an abort before the first save edge within
+32 cycles is left behind as the slice is skipped.
 
 14.6 Registers
 --------------
