@@ -19,6 +19,8 @@ module tb_six;
   localparam int unsigned EXP_PAT_DONE = 6;
   localparam int unsigned EXP_MISR = 7;
   localparam int unsigned EXP_CHECK = 11;
+  localparam int unsigned EXP_NUM_CKPTS = 12;
+  localparam int unsigned EXP_CKPT0 = 13;
 
   // ==========================================================================
   // Scaled watchdog limits
@@ -52,6 +54,26 @@ module tb_six;
   // Longest wait of a request for its grant, synchronizer included
   localparam longint unsigned GRANT_WAIT_BOUND =
       (NUM_BLOCKS - 1) * (GRANT_LIMIT + 1) + 1 + SYNC_CYCLES;
+
+  // ==========================================================================
+  // In-field limits
+  // ==========================================================================
+  // IF_PERIOD and IF_TOKEN_LIMIT keep their ratio to the key-on run, as the
+  // watchdogs do, so the token limit stays the start watchdog's. The drain
+  // and slice limits guard one slice, so they keep their ratio to the hold
+  // bound instead: the specification's example slice (L = 512, N = 2, S = 8,
+  // 64 patterns, 64 soft-start shifts) against the longest slice of the case.
+  localparam longint unsigned IF_PERIOD_SCALED =
+      (64'(IF_PERIOD_RESET) * CASE_RUN_CYCLES + KEYON_RUN_CYCLES / 2) / KEYON_RUN_CYCLES;
+  localparam longint unsigned IF_TOKEN_LIMIT_SCALED = START_WDOG_NEW;
+  localparam longint unsigned HOLD_OVERHEAD = 300;
+  localparam longint unsigned HANDOVER = 16;
+  localparam longint unsigned EXAMPLE_HOLD = 2 * 512 * 8 + 64 * (512 + 8) * 2 + 2 * 64 + HOLD_OVERHEAD;
+  localparam int unsigned IF_SLICE_LEN = 1;
+  localparam int unsigned IF_SAVE_DIV_CODE = 2;
+  localparam int unsigned IF_SAVE_DIV = 8;
+  localparam int unsigned IF_WORKLOAD_CYCLES = 400;
+  localparam int unsigned IF_PRINTS = 6;
 
   typedef enum int {
     OUT_PASS,
@@ -90,6 +112,11 @@ module tb_six;
   logic [NUM_BLOCKS-1:0] fail_rail;
   logic [NUM_BLOCKS-1:0] test_mode;
   logic [NUM_BLOCKS-1:0] in_shift;  // scan enable high in any domain
+  logic [NUM_BLOCKS-1:0] if_pass_rail;
+  logic [NUM_BLOCKS-1:0] if_fail_rail;
+  logic [NUM_BLOCKS-1:0] if_toggle;
+  logic [NUM_BLOCKS-1:0] sm_start = '0;
+  logic [NUM_BLOCKS-1:0] wl_on = '0;
 
   // ==========================================================================
   // Settings and results
@@ -103,6 +130,7 @@ module tb_six;
   longint unsigned run_wdog = RUN_WDOG_SCALED;
   longint unsigned max_cycles = 64'd400_000;
   longint unsigned cycle = 0;
+  bit blocks_in_reset = 1'b1;
   int run_index = 0;
   longint unsigned start_cycle = 0;
   longint unsigned done_cycle[NUM_BLOCKS];
@@ -119,6 +147,39 @@ module tb_six;
   bit setup_req[NUM_BLOCKS];
   bit check_req[NUM_BLOCKS];
   outcome_e expect_out[NUM_BLOCKS];
+  logic [1:0] expect_source[NUM_BLOCKS];
+
+  // In-field settings, derived from the case in the main sequence
+  bit if_member[NUM_BLOCKS];  // block runs in-field sessions
+  longint unsigned window_cycles = 0;
+  longint unsigned if_period = 0;
+  longint unsigned if_token_limit = IF_TOKEN_LIMIT_SCALED;
+  longint unsigned if_drain_limit = 0;
+  longint unsigned if_slice_limit = 0;
+  longint unsigned if_hold_max = 0;  // longest hold bound of a slice, drain excluded
+  longint unsigned if_hold_sum = 0;  // the period rule's sum over the in-field blocks
+  longint unsigned if_latency_step = 0;  // max(IF_PERIOD, sum)
+  int unsigned if_per_session = 0;
+  int unsigned if_num_ckpts = 0;
+
+  // Requests to the per-block in-field process
+  bit if_req[NUM_BLOCKS];
+  bit if_stop_req[NUM_BLOCKS];
+
+  // Slices seen at the pins of each block
+  bit if_watch[NUM_BLOCKS];  // from the accepted enable to the end
+  bit if_stopping[NUM_BLOCKS];  // disable written
+  bit if_ended[NUM_BLOCKS];  // ACTIVE read low after the disable
+  int unsigned if_started[NUM_BLOCKS];
+  int unsigned if_completed[NUM_BLOCKS];
+  int unsigned if_skipped[NUM_BLOCKS];
+  longint unsigned if_first_done[NUM_BLOCKS];
+  longint unsigned if_last_done[NUM_BLOCKS];
+  longint unsigned if_max_hold[NUM_BLOCKS];
+  longint unsigned if_max_gap[NUM_BLOCKS];
+  longint unsigned if_max_session[NUM_BLOCKS];
+  longint unsigned if_max_wait[NUM_BLOCKS];
+  int unsigned if_errors[NUM_BLOCKS];
 
   // Faults on the token lines, set by the main sequence
   bit otp_silent[NUM_BLOCKS];
@@ -128,6 +189,17 @@ module tb_six;
 
   function automatic void fail(input string message);
     tb_error($sformatf("%s: %s", test_name, message));
+  endfunction
+
+  // Counted per block and printed a few times, so one fault does not flood
+  // the log
+  function automatic void if_error(input int k, input string message);
+    if_errors[k]++;
+    if (if_errors[k] <= IF_PRINTS) begin
+      fail(message);
+    end else begin
+      tb_errors++;
+    end
   endfunction
 
   function automatic void expect_eq(input string what, input logic [63:0] seen,
@@ -158,6 +230,32 @@ module tb_six;
       .i_req  (arb_req),
       .o_gnt  (arb_gnt)
   );
+
+  // The fixture's state list, included in every block, also names a
+  // reference copy, which the in-field test of the single block compares
+  // with. Here it is never clocked and only completes the list.
+`ifndef VERILATOR
+  nsn_cut u_cut_ref (
+      .i_clk      ('0),
+      .i_se       ('0),
+      .i_si       ('0),
+      .o_so       (),
+      .i_rst_n    (1'b0),
+      .i_test_mode(1'b0),
+      .i_xb_sel   ('0),
+      .i_xb_rnd   ('0),
+      .i_tp_en    ('0),
+      .i_tp_rnd   ('0),
+      .i_adc_data ('0),
+      .i_adc_valid(1'b0),
+      .i_cfg_we   (1'b0),
+      .i_cfg_addr ('0),
+      .i_cfg_wdata('0),
+      .o_det_valid(),
+      .o_peak_bin (),
+      .o_crc      ()
+  );
+`endif
 
   // ==========================================================================
   // Blocks, each with its own CUT, OTP and APB models
@@ -208,6 +306,38 @@ module tb_six;
     assign arb_req[k] = blk_req[k] | req_stuck | req_stuck_pwrup[k];
     assign blk_gnt[k] = arb_gnt[k] & !gnt_stuck_low[k];
 
+    // Functional inputs come from the workload once a scenario turns it on,
+    // and hold the test-mode values of chains.json in test mode. The
+    // workload sees functional edges only.
+    logic        wl_enable = 1'b0;
+    logic        wl_clk;
+    logic        wl_drive;
+    logic [15:0] wl_adc_data;
+    logic        wl_adc_valid;
+    logic        wl_cfg_we;
+    logic [ 4:0] wl_cfg_addr;
+    logic [31:0] wl_cfg_wdata;
+
+    always @(negedge clk) begin
+      wl_enable <= wl_on[k] && test_mode[k] === 1'b0;
+    end
+
+    assign wl_clk   = cut_clk[0] & wl_enable;
+    assign wl_drive = wl_on[k] && test_mode[k] !== 1'b1;
+
+    tb_workload #(
+        .SEED(32'h1F2E_3D4C + 32'(k))
+    ) u_workload (
+        .i_clk       (wl_clk),
+        .i_enable    (wl_on[k]),
+        .i_part_rst_n(part_rst_n),
+        .o_adc_data  (wl_adc_data),
+        .o_adc_valid (wl_adc_valid),
+        .o_cfg_we    (wl_cfg_we),
+        .o_cfg_addr  (wl_cfg_addr),
+        .o_cfg_wdata (wl_cfg_wdata)
+    );
+
     nsn_top u_dut (
         .i_clk          (clk),
         .i_rst_n        (rst_n),
@@ -231,12 +361,15 @@ module tb_six;
         .o_pready       (pready),
         .o_pslverr      (pslverr),
         .i_pwr_good     (pwr_good),
-        .i_sm_start     (1'b0),
+        .i_sm_start     (sm_start[k]),
         .i_sm_abort     (1'b0),
         .o_done         (done[k]),
         .o_pass_rail    (pass_rail[k]),
         .o_fail_rail    (fail_rail[k]),
         .o_busy         (busy[k]),
+        .o_if_pass_rail (if_pass_rail[k]),
+        .o_if_fail_rail (if_fail_rail[k]),
+        .o_if_toggle    (if_toggle[k]),
         .o_irq          (),
         .o_pwr_req      (blk_req[k]),
         .i_pwr_gnt      (blk_gnt[k]),
@@ -346,11 +479,11 @@ module tb_six;
         .i_xb_rnd   (xb_rnd),
         .i_tp_en    (tp_en),
         .i_tp_rnd   (tp_rnd),
-        .i_adc_data (adc_data),
-        .i_adc_valid(adc_valid),
-        .i_cfg_we   (1'b0),
-        .i_cfg_addr (5'd0),
-        .i_cfg_wdata(32'd0),
+        .i_adc_data (wl_drive ? wl_adc_data : adc_data),
+        .i_adc_valid(wl_drive ? wl_adc_valid : adc_valid),
+        .i_cfg_we   (wl_drive && wl_cfg_we),
+        .i_cfg_addr (wl_drive ? wl_cfg_addr : 5'd0),
+        .i_cfg_wdata(wl_drive ? wl_cfg_wdata : 32'd0),
         .o_det_valid(),
         .o_peak_bin (),
         .o_crc      ()
@@ -409,6 +542,21 @@ module tb_six;
       expect_eq($sformatf("block %0d START_WDOG", k), 64'(value), start_wdog);
       u_apb.read_ok(REG_RUN_WDOG, value);
       expect_eq($sformatf("block %0d RUN_WDOG", k), 64'(value), run_wdog);
+      if (if_member[k]) begin
+        u_apb.write_ok(REG_IF_PERIOD, 32'(if_period));
+        u_apb.write_ok(REG_IF_TOKEN_LIMIT, 32'(if_token_limit));
+        u_apb.write_ok(REG_IF_DRAIN_LIMIT, 32'(if_drain_limit));
+        u_apb.write_ok(REG_IF_SLICE_LIMIT, 32'(if_slice_limit));
+        u_apb.write_ok(REG_IF_MISS_LIMIT, IF_MISS_LIMIT_RESET);
+        u_apb.read_ok(REG_IF_PERIOD, value);
+        expect_eq($sformatf("block %0d IF_PERIOD", k), 64'(value), if_period);
+        u_apb.read_ok(REG_IF_TOKEN_LIMIT, value);
+        expect_eq($sformatf("block %0d IF_TOKEN_LIMIT", k), 64'(value), if_token_limit);
+        u_apb.read_ok(REG_IF_DRAIN_LIMIT, value);
+        expect_eq($sformatf("block %0d IF_DRAIN_LIMIT", k), 64'(value), if_drain_limit);
+        u_apb.read_ok(REG_IF_SLICE_LIMIT, value);
+        expect_eq($sformatf("block %0d IF_SLICE_LIMIT", k), 64'(value), if_slice_limit);
+      end
       u_otp.silent = otp_silent[k];
       setup_req[k] = 1'b0;
     end
@@ -429,7 +577,7 @@ module tb_six;
       u_apb.read_ok(REG_CKPT_COUNT, ckpt_count);
       u_apb.read_ok(REG_PAT_DONE, pat_done);
       expect_eq({name, " STATUS.DONE"}, 64'(status[ST_DONE]), 64'(1));
-      expect_eq({name, " STATUS.SOURCE"}, 64'(status[ST_SOURCE_LSB+:2]), 64'(SOURCE_PWR_GOOD));
+      expect_eq({name, " STATUS.SOURCE"}, 64'(status[ST_SOURCE_LSB+:2]), 64'(expect_source[k]));
 
       case (expect_out[k])
         OUT_PASS: begin
@@ -475,6 +623,167 @@ module tb_six;
     end
 
     // ------------------------------------------------------------------------
+    // In-field sessions
+    // ------------------------------------------------------------------------
+    // In a four-state run the memory and the non-scan flops start unknown,
+    // as does any state that only they feed. Silicon would hold some value
+    // there, and a save of unknown state has no CRC, so they get random
+    // values before the workload starts. Verilator skips both, because its
+    // two-state values are never unknown and it cannot resolve the state
+    // list's tasks from inside a generate scope.
+`ifndef VERILATOR
+    `include "cut_state.svh"
+
+    function automatic void check_state_known();
+      for (int unsigned b = 0; b < CUT_STATE_BITS; b++) begin
+        if ($isunknown(cut_state_dut[b])) begin
+          fail($sformatf("block %0d: partition state unknown at the enable, %s first", k,
+                         cut_state_name(b)));
+          return;
+        end
+      end
+      for (int unsigned w = 0; w < CUT_MEM_WORDS; w++) begin
+        if ($isunknown(u_cut.u_hist.mem_r[w])) begin
+          fail($sformatf("block %0d: memory word %0d unknown at the enable", k, w));
+          return;
+        end
+      end
+    endfunction
+`endif
+
+    // The slice registers are read once the token is released. The next
+    // session clears the run registers as it starts, so after the last
+    // slice of a session only the buffer and IF_SESSIONS are read.
+    always begin : infield_block
+      logic        [31:0] status;
+      logic        [31:0] value;
+      logic        [31:0] low;
+      logic        [31:0] high;
+      logic        [11:0] entry;
+      logic               slverr;
+      int unsigned        handled;
+      int unsigned        in_session;
+      int unsigned        ckpts;
+      longint unsigned    stop_cycle;
+      string              name;
+
+      wait (if_req[k]);
+
+      // key-on verdict, then the workload
+      wait (done[k] === 1'b1);
+      check_req[k] = 1'b1;
+      wait (!check_req[k]);
+`ifndef VERILATOR
+      @(posedge clk);
+      #(CLK_HALF_PS / 2);
+      cut_state_fill_unknown();
+`endif
+      wl_on[k] = 1'b1;
+      wait_cycles(IF_WORKLOAD_CYCLES);
+`ifndef VERILATOR
+      check_state_known();
+`endif
+
+      // enable
+      name = $sformatf("block %0d", k);
+      u_apb.read_ok(REG_IF_STATUS, status);
+      expect_eq({name, " IF_STATUS.ACTIVE before the enable"}, 64'(status[IF_ST_ACTIVE]), 64'(0));
+      u_apb.write(REG_IF_CTRL, (32'h1 << IF_CTRL_ENABLE) |
+                  (32'(IF_SLICE_LEN) << IF_CTRL_SLICE_LEN_LSB) |
+                  (32'(IF_SAVE_DIV_CODE) << IF_CTRL_SAVE_DIV_LSB), slverr);
+      if_watch[k] = 1'b1;
+      expect_eq({name, " PSLVERR of the enable"}, 64'(slverr), 64'(0));
+      u_apb.read_ok(REG_IF_STATUS, status);
+      expect_eq({name, " IF_STATUS.ACTIVE after the enable"}, 64'(status[IF_ST_ACTIVE]), 64'(1));
+      $display("RESULT: %s: in-field testing enabled at cycle %0d", name, cycle);
+
+      handled = 0;
+      while (!if_ended[k] || if_completed[k] != handled) begin
+        if (if_completed[k] != handled) begin
+          // registers of a completed slice
+          in_session = handled % if_per_session;
+          ckpts      = (in_session + 1) * IF_SLICE_LEN;
+          if (ckpts > if_num_ckpts) ckpts = if_num_ckpts;
+          entry = 12'(8 * ((ckpts - 1) % CKPT_BUF_ENTRIES));
+          name  = $sformatf("block %0d slice %0d", k, handled);
+          while (blk_req[k] === 1'b1) @(posedge clk);
+          wait_cycles(2);
+
+          u_apb.read_ok(REG_IF_STATUS, status);
+          expect_eq({name, " IF_STATUS.RESULT_VALID"}, 64'(status[IF_ST_RESULT_VALID]), 64'(1));
+          expect_eq({name, " IF_STATUS.LAST_PASS"}, 64'(status[IF_ST_LAST_PASS]), 64'(1));
+          expect_eq({name, " IF_STATUS.LAST_REASON"}, 64'(status[IF_ST_REASON_LSB+:4]),
+                    64'(REASON_NONE));
+          expect_eq({name, " IF_STATUS.MISSES"}, 64'(status[IF_ST_MISSES_LSB+:8]), 64'(0));
+          expect_eq({name, " IF_STATUS.FAIL"}, 64'(status[IF_ST_FAIL]), 64'(0));
+          if (!if_stopping[k]) begin
+            expect_eq({name, " IF_STATUS.ACTIVE"}, 64'(status[IF_ST_ACTIVE]), 64'(1));
+          end
+          u_apb.read_ok(REG_IF_SLICES, value);
+          expect_eq({name, " IF_SLICES"}, 64'(value), 64'(handled + 1));
+
+          u_apb.read_ok(REG_CKPT_BUF + entry, low);
+          u_apb.read_ok(REG_CKPT_BUF + entry + 12'd4, high);
+          expect_eq($sformatf("%s CKPT_BUF checkpoint %0d", name, ckpts - 1), {high, low},
+                    exp_words[EXP_CKPT0+ckpts-1]);
+          if (in_session != if_per_session - 1) begin
+            u_apb.read_ok(REG_CKPT_COUNT, value);
+            expect_eq({name, " CKPT_COUNT"}, 64'(value[15:0]), 64'(ckpts));
+            u_apb.read_ok(REG_MISR_LO, low);
+            u_apb.read_ok(REG_MISR_HI, high);
+            expect_eq({name, " MISR"}, {high, low}, exp_words[EXP_CKPT0+ckpts-1]);
+          end else begin
+            u_apb.read_ok(REG_IF_SESSIONS, value);
+            expect_eq({name, " IF_SESSIONS"}, 64'(value), 64'(handled / if_per_session + 1));
+          end
+          handled++;
+
+        end else if (if_stop_req[k] && !if_stopping[k]) begin
+          // disable, which takes effect at the next slice boundary
+          if_stopping[k] = 1'b1;
+          stop_cycle = cycle;
+          u_apb.write(REG_IF_CTRL, 32'h0, slverr);
+          expect_eq($sformatf("block %0d PSLVERR of the disable", k), 64'(slverr), 64'(0));
+
+        end else if (if_stopping[k]) begin
+          wait_cycles(8);
+          u_apb.read_ok(REG_IF_STATUS, status);
+          if (!status[IF_ST_ACTIVE] || cycle - stop_cycle > 4 * if_latency_step + GRANT_WAIT_BOUND)
+          begin
+            if (status[IF_ST_ACTIVE]) begin
+              fail($sformatf("block %0d: in-field testing still active %0d cycles after the disable",
+                             k, cycle - stop_cycle));
+            end
+            while (blk_req[k] === 1'b1) @(posedge clk);
+            wait_cycles(8);
+            if_ended[k] = 1'b1;
+          end
+
+        end else begin
+          wait (if_completed[k] != handled || if_stop_req[k]);
+        end
+      end
+
+      // after the disable
+      name = $sformatf("block %0d", k);
+      expect_eq({name, " in-field rails after the disable"},
+                64'({if_pass_rail[k], if_fail_rail[k]}), 64'(RAILS_FAIL));
+      u_apb.read_ok(REG_IF_STATUS, status);
+      expect_eq({name, " IF_STATUS.MISSES after the disable"}, 64'(status[IF_ST_MISSES_LSB+:8]),
+                64'(0));
+      expect_eq({name, " IF_STATUS.FAIL after the disable"}, 64'(status[IF_ST_FAIL]), 64'(0));
+      expect_eq({name, " IF_STATUS.LAST_PASS after the disable"}, 64'(status[IF_ST_LAST_PASS]),
+                64'(1));
+      u_apb.read_ok(REG_IF_SLICES, value);
+      expect_eq({name, " IF_SLICES after the disable"}, 64'(value), 64'(if_completed[k]));
+      u_apb.read_ok(REG_IF_SESSIONS, value);
+      expect_eq({name, " IF_SESSIONS after the disable"}, 64'(value),
+                64'(if_completed[k] / if_per_session));
+      if_watch[k] = 1'b0;
+      if_req[k]   = 1'b0;
+    end
+
+    // ------------------------------------------------------------------------
     // Checks of every block
     // ------------------------------------------------------------------------
     // Shift pulses draw the shift power, so they need this block's grant.
@@ -491,6 +800,14 @@ module tb_six;
       always @(posedge cut_clk[d]) begin
         if (!block_in_reset && scan_en_low_phase[d] === 1'b1 && gnt_low_phase !== 1'b1) begin
           fail($sformatf("block %0d: shift pulse in domain %0d without the grant", k, d));
+        end
+
+        // The save shifts out the partition's state and the patterns their
+        // responses, so an unknown scan output is a fault of either
+        if (if_watch[k] && scan_en_low_phase[d] === 1'b1 && test_mode[k] === 1'b1 &&
+            $isunknown(chain_so)) begin
+          if_error(k, $sformatf("block %0d: unknown scan output %h at a shift edge of domain %0d",
+                                k, chain_so, d));
         end
       end
     end
@@ -527,12 +844,29 @@ module tb_six;
   bit revoked[NUM_BLOCKS];
   bit wait_reported[NUM_BLOCKS];
 
+  // In-field slices and key-on token holds
+  logic [NUM_BLOCKS-1:0] if_toggle_q = '0;
+  logic [NUM_BLOCKS-1:0] test_mode_q = '0;
+  bit if_slice_open[NUM_BLOCKS];
+  bit if_slice_test[NUM_BLOCKS];  // test mode seen in the open slice
+  longint unsigned if_slice_req[NUM_BLOCKS];
+  longint unsigned if_slice_gnt[NUM_BLOCKS];
+  longint unsigned if_start_q[NUM_BLOCKS][$];
+  longint unsigned if_session_start[NUM_BLOCKS][$];
+  int unsigned if_clean_sessions[NUM_BLOCKS];  // sessions beside no key-on hold
+  longint unsigned keyon_hold_start[$];
+  longint unsigned keyon_hold_end[$];  // 0 while the hold lasts
+  int keyon_hold_open[NUM_BLOCKS];
+  int unsigned rst_high_edges = 0;
+
   // The arbiter's reset is synchronous, so its grants are known from the
   // edge after the first one with the reset low.
   bit arb_reset_seen = 1'b0;
 
   always @(posedge clk) begin
     cycle++;
+    rst_high_edges = rst_n ? rst_high_edges + 1 : 0;
+    blocks_in_reset = !rst_n || rst_high_edges < RELEASE_EDGES;
     if (arb_reset_seen && ($countones(arb_gnt) > 1 || $isunknown(arb_gnt))) begin
       two_holders++;
       if (two_holders <= 4) begin
@@ -547,6 +881,11 @@ module tb_six;
       if (arb_reset_seen && arb_rst_n === 1'b1) begin
         // grant given
         if (arb_gnt[k] === 1'b1 && arb_gnt_q[k] !== 1'b1) begin
+          if (!if_watch[k]) begin
+            keyon_hold_open[k] = keyon_hold_start.size();
+            keyon_hold_start.push_back(cycle);
+            keyon_hold_end.push_back(0);
+          end
           arb_grant_count[k]++;
           grant_order.push_back(k);
           gnt_length[k]      = 0;
@@ -570,6 +909,11 @@ module tb_six;
             fail($sformatf("grant of block %0d longer than GRANT_LIMIT (%0d) at cycle %0d", k,
                            GRANT_LIMIT, cycle));
           end
+        end
+
+        if (arb_gnt[k] !== 1'b1 && arb_gnt_q[k] === 1'b1 && keyon_hold_open[k] >= 0) begin
+          keyon_hold_end[keyon_hold_open[k]] = cycle;
+          keyon_hold_open[k] = -1;
         end
 
         // grant dropped, revoked when the request had not fallen
@@ -630,17 +974,194 @@ module tb_six;
         done_seen[k]  = 1'b1;
         done_cycle[k] = cycle;
       end
+      if (!blocks_in_reset) infield_monitor(k);
     end
 
-    arb_gnt_q = arb_gnt;
-    blk_gnt_q = blk_gnt;
-    blk_req_q = blk_req;
-    done_q    = done;
+    arb_gnt_q   = arb_gnt;
+    blk_gnt_q   = blk_gnt;
+    blk_req_q   = blk_req;
+    done_q      = done;
+    if_toggle_q = if_toggle;
+    test_mode_q = test_mode;
     if (arb_rst_n === 1'b0) arb_reset_seen = 1'b1;
     if (cycle > max_cycles) begin
       $fatal(1, "WATCHDOG: %s passed its limit of %0d cycles", test_name, max_cycles);
     end
   end
+
+  // ==========================================================================
+  // In-field slice monitor
+  // ==========================================================================
+
+  // Case fields that the hold bound needs, from the OTP image
+  longint unsigned case_pat_count = 0;
+  longint unsigned case_shift_len = 0;
+  longint unsigned case_divide = 0;
+  longint unsigned case_ckpt_interval = 0;
+  longint unsigned case_soft_shifts = 0;
+
+  function automatic longint unsigned slice_patterns(input int unsigned in_session);
+    longint unsigned span;
+    longint unsigned first;
+    span  = IF_SLICE_LEN * case_ckpt_interval;
+    first = in_session * span;
+    return (case_pat_count - first < span) ? case_pat_count - first : span;
+  endfunction
+
+  // Hold bound of a passing slice without its drain term. The pattern period
+  // is the key-on one, longer than (L + 8) x N only with a long capture
+  // window.
+  function automatic longint unsigned hold_bound(input longint unsigned patterns);
+    longint unsigned period;
+    longint unsigned soft_start;
+    period = (case_shift_len + 8) * case_divide;
+    if ((case_shift_len - 1) * case_divide + window_cycles > period) begin
+      period = (case_shift_len - 1) * case_divide + window_cycles;
+    end
+    soft_start = 0;
+    if (case_divide == 2) begin
+      soft_start = 2 * ((case_soft_shifts < patterns * case_shift_len) ? case_soft_shifts :
+                  patterns * case_shift_len);
+    end
+    return 2 * case_shift_len * IF_SAVE_DIV + patterns * period + soft_start + HOLD_OVERHEAD;
+  endfunction
+
+  // Key-on token holds that meet the interval, each with a handover. The
+  // period rule leaves them out, so a slice they delay gets them on top of
+  // its latency bound.
+  function automatic longint unsigned keyon_allowance(input longint unsigned from,
+                                                      input longint unsigned upto);
+    longint unsigned total;
+    longint unsigned last;
+    total = 0;
+    for (int i = 0; i < keyon_hold_start.size(); i++) begin
+      last = (keyon_hold_end[i] == 0) ? upto : keyon_hold_end[i];
+      if (keyon_hold_start[i] <= upto && last >= from) begin
+        total += last - keyon_hold_start[i] + HANDOVER;
+      end
+    end
+    return total;
+  endfunction
+
+  task automatic infield_monitor(input int k);
+    bit              req_rise;
+    bit              req_fall;
+    bit              toggled;
+    bit              rest_expected;
+    bit              pass_expected;
+    int unsigned     slice;
+    int unsigned     in_session;
+    int unsigned     session;
+    longint unsigned t0;
+    longint unsigned hold;
+    longint unsigned gap;
+    longint unsigned allowance;
+    longint unsigned limit;
+
+    req_rise = blk_req[k] === 1'b1 && blk_req_q[k] !== 1'b1;
+    req_fall = blk_req[k] !== 1'b1 && blk_req_q[k] === 1'b1;
+    toggled  = !$isunknown({if_toggle[k], if_toggle_q[k]}) && if_toggle[k] != if_toggle_q[k];
+
+    // rails: at rest until the first slice passes, then at pass until the
+    // disable, and at rest again once in-field testing has ended
+    rest_expected = (if_completed[k] == 0 && !(if_slice_open[k] && if_slice_test[k])) ||
+        (if_ended[k] && !if_watch[k]);
+    pass_expected = if_watch[k] && !if_stopping[k] && if_completed[k] > 0 &&
+        cycle >= if_first_done[k] + 4;
+    if ($isunknown({if_pass_rail[k], if_fail_rail[k]}) || if_pass_rail[k] === if_fail_rail[k]) begin
+      if_error(k, $sformatf("block %0d: in-field rails read (%b, %b) at cycle %0d", k,
+                            if_pass_rail[k], if_fail_rail[k], cycle));
+    end else if (rest_expected && {if_pass_rail[k], if_fail_rail[k]} != RAILS_FAIL) begin
+      if_error(k, $sformatf("block %0d: in-field rails at pass at cycle %0d before any slice passed",
+                            k, cycle));
+    end else if (pass_expected && {if_pass_rail[k], if_fail_rail[k]} != RAILS_PASS) begin
+      if_error(k, $sformatf("block %0d: in-field rails at rest at cycle %0d after %0d passing slices",
+                            k, cycle, if_completed[k]));
+    end
+
+    // slice start
+    if (req_rise && if_watch[k]) begin
+      if (if_ended[k]) begin
+        if_error(k, $sformatf("block %0d: slice requested at cycle %0d after the disable", k,
+                              cycle));
+      end
+      if_slice_open[k] = 1'b1;
+      if_slice_test[k] = 1'b0;
+      if_slice_req[k]  = cycle;
+      if_slice_gnt[k]  = 0;
+      if (if_started[k] % if_per_session == 0) if_session_start[k].push_back(cycle);
+      if_start_q[k].push_back(cycle);
+      if_started[k]++;
+    end
+
+    // grant, test mode and release. A release without test mode is a skip.
+    if (if_slice_open[k]) begin
+      if (blk_gnt[k] === 1'b1 && blk_gnt_q[k] !== 1'b1) begin
+        if_slice_gnt[k] = cycle;
+        if (cycle - if_slice_req[k] > if_max_wait[k]) if_max_wait[k] = cycle - if_slice_req[k];
+      end
+      if (test_mode[k] === 1'b1 && test_mode_q[k] !== 1'b1) if_slice_test[k] = 1'b1;
+      if (req_fall) begin
+        if_slice_open[k] = 1'b0;
+        slice = if_started[k] - 1;
+        if (!if_slice_test[k]) begin
+          if_skipped[k]++;
+          if_error(k, $sformatf("block %0d: slice %0d skipped, token released at cycle %0d, %0d cycles after the request, without test mode",
+                                k, slice, cycle, cycle - if_slice_req[k]));
+        end else begin
+          hold  = cycle - if_slice_gnt[k];
+          limit = hold_bound(slice_patterns(slice % if_per_session)) + if_drain_limit + HANDOVER;
+          if (hold > if_max_hold[k]) if_max_hold[k] = hold;
+          if (hold > limit) begin
+            if_error(k, $sformatf("block %0d: slice %0d held the token %0d cycles, bound with drain limit and handover %0d",
+                                  k, slice, hold, limit));
+          end
+        end
+      end
+    end
+
+    // slice completed
+    if (toggled && !blocks_in_reset) begin
+      if (!if_watch[k] || if_start_q[k].size() == 0) begin
+        if_error(k, $sformatf("block %0d: o_if_toggle changed at cycle %0d with no slice started",
+                              k, cycle));
+      end else begin
+        slice      = if_completed[k];
+        in_session = slice % if_per_session;
+        session    = slice / if_per_session;
+        void'(if_start_q[k].pop_front());
+        t0        = if_session_start[k][session];
+        allowance = keyon_allowance(t0, cycle);
+        limit = (in_session + 1) * if_latency_step + if_hold_max + if_drain_limit + allowance;
+        if (cycle - t0 > limit) begin
+          if_error(k, $sformatf("block %0d: slice %0d of session %0d done %0d cycles after the session's first request, bound %0d",
+                                k, in_session, session, cycle - t0, limit));
+        end
+        if (in_session == if_per_session - 1) begin
+          if (allowance == 0) begin
+            if_clean_sessions[k]++;
+            if (cycle - t0 > if_max_session[k]) if_max_session[k] = cycle - t0;
+          end
+          $display("RESULT: block %0d session %0d: %0d cycles from the first request to the last slice, bound %0d (key-on holds %0d)",
+                   k, session, cycle - t0, limit, allowance);
+        end
+        if (slice > 0) begin
+          gap       = cycle - if_last_done[k];
+          allowance = keyon_allowance(if_last_done[k], cycle);
+          limit     = if_period + if_hold_sum + allowance;
+          if (allowance == 0 && gap > if_max_gap[k]) if_max_gap[k] = gap;
+          if (gap > limit) begin
+            if_error(k, $sformatf("block %0d: slice %0d done %0d cycles after the previous one, bound %0d",
+                                  k, slice, gap, limit));
+          end
+        end else begin
+          if_first_done[k] = cycle;
+        end
+        if_last_done[k] = cycle;
+        if_completed[k]++;
+      end
+    end
+  endtask
 
   // ==========================================================================
   // Main sequence
@@ -764,6 +1285,181 @@ module tb_six;
              real'(last - start_cycle) * real'(CLK_PERIOD_PS) * 1.0e-9);
   endtask
 
+  // In-field settings of the scenario from the case's descriptor. With
+  // queue set the period stays at its scaled reset value, below the sum of
+  // the holds. Otherwise it is that sum, the shortest period the rule
+  // allows.
+  task automatic infield_settings(input bit queue);
+    logic        [38:0] word;
+    int unsigned        members;
+    longint unsigned    bound;
+
+    word               = g_block[0].u_otp.mem[16'h0100+16'd1];
+    case_pat_count     = word[19:0];
+    word               = g_block[0].u_otp.mem[16'h0100+16'd2];
+    case_shift_len     = word[10:0];
+    case_divide        = (word[13:12] == 2'd1) ? 4 : (word[13:12] == 2'd2) ? 8 : 2;
+    word               = g_block[0].u_otp.mem[16'h0100+16'd3];
+    case_ckpt_interval = word[15:0];
+    word               = g_block[0].u_otp.mem[16'h0100+16'd6];
+    case_soft_shifts   = word[15:0];
+    if_num_ckpts       = 32'(exp_words[EXP_NUM_CKPTS]);
+    if (case_ckpt_interval == 0 || if_num_ckpts == 0) begin
+      $fatal(1, "EXPECT: the in-field scenarios need a case with checkpoints");
+    end
+    if_per_session = 32'((case_pat_count + IF_SLICE_LEN * case_ckpt_interval - 1) /
+                         (IF_SLICE_LEN * case_ckpt_interval));
+
+    if_hold_max = 0;
+    for (int unsigned s = 0; s < if_per_session; s++) begin
+      bound = hold_bound(slice_patterns(s));
+      if (bound > if_hold_max) if_hold_max = bound;
+    end
+    if_drain_limit = (64'(IF_DRAIN_LIMIT_RESET) * if_hold_max + EXAMPLE_HOLD / 2) / EXAMPLE_HOLD;
+    if_slice_limit = (64'(IF_SLICE_LIMIT_RESET) * if_hold_max + EXAMPLE_HOLD / 2) / EXAMPLE_HOLD;
+
+    members = 0;
+    for (int k = 0; k < NUM_BLOCKS; k++) members += if_member[k];
+    if_hold_sum = members * (if_hold_max + if_drain_limit + HANDOVER);
+    if_period   = queue ? IF_PERIOD_SCALED : if_hold_sum;
+    void'($value$plusargs("SIX_IF_PERIOD=%d", if_period));
+    void'($value$plusargs("SIX_IF_TOKEN_LIMIT=%d", if_token_limit));
+    if (queue && if_hold_sum <= if_period) begin
+      $fatal(1, "EXPECT: the holds (%0d) fit in IF_PERIOD (%0d), so nothing queues", if_hold_sum,
+             if_period);
+    end
+    if_latency_step = (if_period > if_hold_sum) ? if_period : if_hold_sum;
+
+    $display("TEST: in-field blocks %p, L %0d, N %0d, S %0d, %0d slices of %0d patterns a session",
+             if_member, case_shift_len, case_divide, IF_SAVE_DIV, if_per_session,
+             slice_patterns(0));
+    $display("TEST: hold bound %0d, IF_DRAIN_LIMIT %0d and IF_SLICE_LIMIT %0d scaled by %0d / %0d",
+             if_hold_max, if_drain_limit, if_slice_limit, if_hold_max, EXAMPLE_HOLD);
+    $display("TEST: sum of holds %0d, IF_PERIOD %0d, IF_TOKEN_LIMIT %0d, session bound %0d",
+             if_hold_sum, if_period, if_token_limit,
+             if_per_session * if_latency_step + if_hold_max + if_drain_limit);
+  endtask
+
+  // All six start from power good, and each in-field block enables in-field
+  // testing once its own key-on run has passed, while later blocks still
+  // wait for the token. The block named by restart, if any, then runs key-on
+  // again beside the sessions. The scenario ends after a session of every
+  // in-field block that no key-on hold delayed.
+  task automatic run_infield(input int restart);
+    longint unsigned limit;
+    longint unsigned restart_cycle;
+    int unsigned     mark[NUM_BLOCKS];
+    bit              all_done;
+    string           name;
+
+    grant_order.delete();
+    for (int k = 0; k < NUM_BLOCKS; k++) begin
+      done_seen[k]       = 1'b0;
+      req_rise_seen[k]   = 1'b0;
+      test_mode_seen[k]  = 1'b0;
+      blk_grant_count[k] = 0;
+      arb_grant_count[k] = 0;
+      revokes[k]         = 0;
+      mark[k]            = 0;
+    end
+    setup_all();
+    for (int k = 0; k < NUM_BLOCKS; k++) if_req[k] = if_member[k];
+
+    @(posedge clk);
+    start_cycle = cycle;
+    #(DRIVE_SKEW_PS);
+    pwr_good = 1'b1;
+
+    // key-on verdicts; the in-field blocks check their own
+    limit    = verdict_bound() + 1000;
+    all_done = 1'b0;
+    while (cycle - start_cycle < limit && !all_done) begin
+      @(posedge clk);
+      all_done = 1'b1;
+      for (int k = 0; k < NUM_BLOCKS; k++) all_done &= done_seen[k];
+    end
+    if (!all_done) fail($sformatf("not every block gave a verdict within %0d cycles", limit));
+    for (int k = 0; k < NUM_BLOCKS; k++) begin
+      if (!if_member[k]) check_req[k] = 1'b1;
+    end
+    for (int k = 0; k < NUM_BLOCKS; k++) wait (!check_req[k]);
+    for (int k = 0; k < NUM_BLOCKS; k++) begin
+      if (done_seen[k] && done_cycle[k] - start_cycle > verdict_bound()) begin
+        fail($sformatf("block %0d verdict %0d cycles after the start, bound %0d", k,
+                       done_cycle[k] - start_cycle, verdict_bound()));
+      end
+    end
+    $display("RESULT: key-on: grant order %p", grant_order);
+
+    // a key-on run beside the sessions
+    if (restart >= 0) begin
+      wait_if_slices(mark, 2);
+      @(posedge clk);
+      restart_cycle = cycle;
+      done_seen[restart] = 1'b0;
+      #(DRIVE_SKEW_PS);
+      sm_start[restart] = 1'b1;
+      wait_cycles(8);
+      #(DRIVE_SKEW_PS);
+      sm_start[restart] = 1'b0;
+      limit = verdict_bound() + 1000;
+      while (cycle - restart_cycle < limit && !done_seen[restart]) @(posedge clk);
+      name = $sformatf("block %0d restart", restart);
+      if (!done_seen[restart]) begin
+        fail($sformatf("%s: no verdict within %0d cycles", name, limit));
+      end else if (done_cycle[restart] - restart_cycle > verdict_bound()) begin
+        fail($sformatf("%s: verdict %0d cycles after the start, bound %0d", name,
+                       done_cycle[restart] - restart_cycle, verdict_bound()));
+      end
+      expect_source[restart] = SOURCE_SM;
+      check_req[restart]     = 1'b1;
+      wait (!check_req[restart]);
+      for (int k = 0; k < NUM_BLOCKS; k++) mark[k] = if_completed[k];
+    end
+
+    // a session of every in-field block that no key-on hold delayed, and two
+    // slices after the restart
+    forever begin
+      all_done = 1'b1;
+      for (int k = 0; k < NUM_BLOCKS; k++) begin
+        if (if_member[k]) all_done &= (if_clean_sessions[k] > 0) && (if_completed[k] >= mark[k] + 2);
+      end
+      if (all_done) break;
+      @(posedge clk);
+    end
+    for (int k = 0; k < NUM_BLOCKS; k++) if_stop_req[k] = if_member[k];
+    for (int k = 0; k < NUM_BLOCKS; k++) wait (!if_req[k]);
+
+    for (int k = 0; k < NUM_BLOCKS; k++) begin
+      if (!if_member[k]) continue;
+      name = $sformatf("block %0d", k);
+      expect_eq({name, " slices skipped"}, 64'(if_skipped[k]), 64'(0));
+      expect_eq({name, " slices completed"}, 64'(if_completed[k]), 64'(if_started[k]));
+      $display("RESULT: %s: %0d slices, %0d sessions, %0d without key-on beside them",
+               name, if_completed[k], if_completed[k] / if_per_session, if_clean_sessions[k]);
+      $display("RESULT: %s: longest token wait %0d (IF_TOKEN_LIMIT %0d), longest hold %0d (bound %0d with drain limit and handover)",
+               name, if_max_wait[k], if_token_limit, if_max_hold[k],
+               if_hold_max + if_drain_limit + HANDOVER);
+      $display("RESULT: %s: without key-on beside them, longest gap between slices %0d (bound %0d), longest session %0d (bound %0d)",
+               name, if_max_gap[k], if_period + if_hold_sum, if_max_session[k],
+               if_per_session * if_latency_step + if_hold_max + if_drain_limit);
+    end
+    $display("RESULT: %0d key-on token holds", keyon_hold_start.size());
+  endtask
+
+  // Waits until every in-field block has completed count more slices
+  task automatic wait_if_slices(input int unsigned from[NUM_BLOCKS], input int unsigned count);
+    bit all_done;
+    forever begin
+      all_done = 1'b1;
+      for (int k = 0; k < NUM_BLOCKS; k++) begin
+        if (if_member[k]) all_done &= (if_completed[k] >= from[k] + count);
+      end
+      if (all_done) break;
+      @(posedge clk);
+    end
+  endtask
+
   initial begin : main
     int unsigned     value;
     longint unsigned limit;
@@ -803,6 +1499,9 @@ module tb_six;
     if (exp_words[EXP_VERDICT] != 1) begin
       $fatal(1, "EXPECT: the case of tb_six must pass");
     end
+    if (!$value$plusargs("WINDOW=%d", window_cycles) && test_name.substr(0, 6) == "six_if_") begin
+      $fatal(1, "tb_six needs +WINDOW, the model's capture window of the case");
+    end
     for (int k = 0; k < NUM_BLOCKS; k++) begin
       setup_req[k]       = 1'b0;
       check_req[k]       = 1'b0;
@@ -811,6 +1510,11 @@ module tb_six;
       req_stuck_armed[k] = 1'b0;
       req_stuck_pwrup[k] = 1'b0;
       expect_out[k]      = OUT_PASS;
+      expect_source[k]   = SOURCE_PWR_GOOD;
+      if_member[k]       = 1'b0;
+      if_req[k]          = 1'b0;
+      if_stop_req[k]     = 1'b0;
+      keyon_hold_open[k] = -1;
     end
     if (test_name == "six_req_pwrup") req_stuck_pwrup[stuck] = 1'b1;
     $display("TEST: %s, %0d blocks, block %0d stuck, START_WDOG %0d, RUN_WDOG %0d, GRANT_LIMIT %0d",
@@ -883,6 +1587,23 @@ module tb_six;
           expect_eq("first holder after the revoke", 64'(grant_order[0]),
                     64'((stuck + 1) % NUM_BLOCKS));
         end
+      end
+
+      // in-field sessions of five blocks at the shortest period that the
+      // rule allows, beside the key-on runs at power good and a later key-on
+      // run of block 5
+      "six_if_keyon": begin
+        for (int k = 0; k < NUM_BLOCKS - 1; k++) if_member[k] = 1'b1;
+        infield_settings(1'b0);
+        run_infield(NUM_BLOCKS - 1);
+      end
+
+      // six in-field blocks at the scaled reset period, shorter than one
+      // hold, so every slice queues for the token
+      "six_if_queue": begin
+        for (int k = 0; k < NUM_BLOCKS; k++) if_member[k] = 1'b1;
+        infield_settings(1'b1);
+        run_infield(-1);
       end
 
       default: $fatal(1, "tb_six has no test %s", test_name);

@@ -26,31 +26,34 @@ $(TB_OUT)/tb_files.f: $(TB_DIR)/tests_fence.mk
 #   make -f dv/tb/tb.mk six TB_SIM=team
 #   make -f dv/tb/tb.mk six-gnt_low TB_SIM=team
 SIX_CASE     := keyon_n2
-SIX_TESTS    := six_share six_ratio_old six_ratio_new six_gnt_low six_req_high six_req_pwrup
+SIX_TESTS    := six_share six_ratio_old six_ratio_new six_gnt_low six_req_high six_req_pwrup \
+                six_if_keyon six_if_queue
 SIX_RTL_SRCS := $(shell sed -e 's/\#.*//' $(TB_RTL_F))
 SIX_ARB_SRCS := $(filter-out $(SIX_RTL_SRCS),$(shell sed -e 's/\#.*//' rtl/nsn_pwr_arb.f))
-SIX_SRCS     := $(addprefix $(TB_DIR)/,tb_pkg.sv tb_apb_bfm.sv tb_otp_bfm.sv tb_six.sv)
+SIX_SRCS     := $(addprefix $(TB_DIR)/,tb_pkg.sv tb_apb_bfm.sv tb_otp_bfm.sv tb_workload.sv tb_six.sv)
 SIX_VL_BIN   := $(TB_OUT)/vl_six/Vtb_six
 SIX_RUN_DIR   = $(TB_OUT)/run/$(TB_SIM)/$(TEST)
 SIX_EXPECTED := $(TB_OUT)/$(SIX_CASE)/expected.hex
 SIX_IMAGE    := $(if $(filter team,$(TB_SIM)),$(TB_OUT)/six_files.f,$(SIX_VL_BIN))
 
-# The scaled watchdog limits assume the model's sequencer cycles of the case
-six_run_cycles = $$($(PYTHON) -c 'import json, sys; print(json.load(open(sys.argv[1]))["cycles"]["sequencer"])' \
-                   $(TB_OUT)/$(SIX_CASE)/expected.json)
+# The scaled watchdog limits assume the model's sequencer cycles of the
+# case, and the in-field hold bound takes its capture window
+six_model_cycles = $$($(PYTHON) -c 'import json, sys; print(json.load(open(sys.argv[1]))["cycles"][sys.argv[2]])' \
+                     $(TB_OUT)/$(SIX_CASE)/expected.json $(1))
 SIX_PLUSARGS  = +TEST=$(TEST) +OTP0=$(TB_OUT)/$(SIX_CASE)/otp.hex +EXP0=$(SIX_EXPECTED) \
-                +RUN_CYCLES=$(six_run_cycles) $(TB_EXTRA)
+                +RUN_CYCLES=$(call six_model_cycles,sequencer) \
+                +WINDOW=$(call six_model_cycles,window) $(TB_EXTRA)
 
-$(SIX_VL_BIN): $(SIX_RTL_SRCS) $(SIX_ARB_SRCS) $(TB_CUT_SRCS) $(SIX_SRCS)
+$(SIX_VL_BIN): $(SIX_RTL_SRCS) $(SIX_ARB_SRCS) $(TB_CUT_SRCS) $(SIX_SRCS) $(FIXTURE_OUT)/cut_state.svh
 	mkdir -p $(TB_OUT)
 	$(VERILATOR) $(subst --top-module tb_top,--top-module tb_six,$(TB_VL_FLAGS)) \
 	  -Mdir $(TB_OUT)/vl_six -o Vtb_six -f $(TB_RTL_F) $(SIX_ARB_SRCS) $(TB_CUT_SRCS) \
 	  $(SIX_SRCS) > $(TB_OUT)/vl_six_build.log 2>&1 || \
 	  { tail -40 $(TB_OUT)/vl_six_build.log; exit 1; }
 
-$(TB_OUT)/six_files.f: $(TB_RTL_F) rtl/nsn_pwr_arb.f $(TB_DIR)/tests_fence.mk
+$(TB_OUT)/six_files.f: $(TB_RTL_F) rtl/nsn_pwr_arb.f $(TB_DIR)/tests_fence.mk $(FIXTURE_OUT)/cut_state.svh
 	mkdir -p $(TB_OUT)
-	{ sed -e 's/\#.*//' $(TB_RTL_F); \
+	{ echo "+incdir+$(FIXTURE_OUT)"; sed -e 's/\#.*//' $(TB_RTL_F); \
 	  for f in $(SIX_ARB_SRCS) $(TB_CUT_SRCS) $(SIX_SRCS); do echo $$f; done; } \
 	  | grep -v '^ *$$' > $@
 
