@@ -200,7 +200,25 @@ six_req_pwrup   Request line of block 3 high from power-up: the arbiter
                 grant and ends with START_WDOG, the grant is revoked after
                 GRANT_LIMIT cycles, block 4 is granted next and the other
                 five pass.
+six_if_keyon    Blocks 0 to 4 enable in-field testing as soon as their own
+                key-on run passes, while the later blocks still wait for the
+                token, and block 5 runs key-on twice. IF_PERIOD is the sum of
+                the five holds with their drain limits and handover, the
+                shortest the period rule allows. No slice is skipped, every
+                slice passes with the model's checkpoint, each hold stays
+                within its bound and each slice completes within the
+                latency of section 14.4.
+six_if_queue    All six blocks in in-field testing with IF_PERIOD shorter
+                than one hold, so every slice queues for the token: none is
+                skipped at the scaled token limit, and the latency stays
+                within the queued form of the rule.
 =============== =============================================================
+
+In the in-field scenarios IF_TOKEN_LIMIT is the scaled start watchdog,
+while IF_DRAIN_LIMIT and IF_SLICE_LIMIT are scaled with the hold bound
+(1,484 against 75,180 cycles), because the run-length ratio would leave
+the drain limit below three cycles. The slices hold one checkpoint
+interval of 8 patterns at L = 32, N = 2 and S = 8 with an idle AXI4 port.
 
 In every scenario the testbench also checks the arbiter against section
 8.6 of the specification: one grant at a time with an all-low cycle
