@@ -8,6 +8,9 @@ NETSIM_NETLIST ?= $(SYNTH_OUT)/nsn_top_syn.v
 NETSIM_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
 NETSIM_CONTROLS := 27
 
+# The save buffer macros run on the testbench's model, never on the PDK's
+NETSIM_MACROS   = $(ROOT)/rtl/nsn_ram_bank.sv $(TB_DIR)/tb_fakeram.sv
+
 # The kit's cell models take their delayed inputs from the timing checks,
 # which -nospecify ties straight to the pins. Every flop starts at x.
 NETSIM_RUN      = poppy sim --timescale 1ps/1ps -nospecify --build-threads $(TB_JOBS) --seed $(TB_SEED)
@@ -31,12 +34,16 @@ $(NETSIM_OUT)/cells.f: $(ROOT)/tools/netlist_sim.mk
 # The testbench's make file is read after this one, so its cases and the
 # scan fixture are built from the recipe. The cover checker reads nets
 # inside the RTL, which the flat netlist does not have, so it is left out.
+# NSN_NETLIST tells the tests that reach into the design to take the
+# netlist's instance names.
 NETSIM_TB_SRCS   = $(filter-out %/tb_cover.sv,$(TB_SRCS))
 
 netlist-keyon: $(NETSIM_NETLIST) $(NETSIM_OUT)/cells.f
 	@$(MAKE) --no-print-directory $(FIXTURE_OUT)/cut_scan.v $(call tb_case_files,$(NETSIM_TEST))
-	@{ echo "+incdir+$(TB_DIR)"; echo $(NETSIM_NETLIST); cat $(NETSIM_OUT)/cells.f; \
-	  for f in $(TB_CUT_SRCS) $(NETSIM_TB_SRCS); do echo $$f; done; } > $(NETSIM_OUT)/keyon_files.f
+	@{ echo "+define+NSN_NETLIST"; echo "+incdir+$(TB_DIR)"; echo "+incdir+$(FIXTURE_OUT)"; \
+	  echo $(NETSIM_NETLIST); cat $(NETSIM_OUT)/cells.f; \
+	  for f in $(NETSIM_MACROS) $(TB_CUT_SRCS) $(NETSIM_TB_SRCS); do echo $$f; done; } \
+	  > $(NETSIM_OUT)/keyon_files.f
 	@start=$$(date +%s); \
 	$(TB_DIR)/run_test.sh $(NETSIM_TEST) $(NETSIM_OUT)/$(NETSIM_TEST)/sim.log -- \
 	  $(NETSIM_RUN) --top tb_top --cache $(NETSIM_OUT)/cache_tb -f $(NETSIM_OUT)/keyon_files.f \
@@ -45,7 +52,8 @@ netlist-keyon: $(NETSIM_NETLIST) $(NETSIM_OUT)/cells.f
 
 # Reset from x: every control output known from the end of reset on
 netlist-reset: $(NETSIM_NETLIST) $(NETSIM_OUT)/cells.f
-	@{ echo $(NETSIM_NETLIST); cat $(NETSIM_OUT)/cells.f; echo $(TB_DIR)/tb_reset_known.sv; } \
+	@{ echo $(NETSIM_NETLIST); cat $(NETSIM_OUT)/cells.f; \
+	  for f in $(NETSIM_MACROS) $(TB_DIR)/tb_reset_known.sv; do echo $$f; done; } \
 	  > $(NETSIM_OUT)/reset_files.f
 	@mkdir -p $(NETSIM_OUT)/reset_known
 	@start=$$(date +%s); \

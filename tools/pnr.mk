@@ -83,7 +83,11 @@ PNR_EQ_LIBS     = $(addprefix $(PNR_LIB_DIR)/,asap7sc7p5t_INVBUF_RVT_SS_nldm_220
                   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
                   asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
                   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
-                  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib)
+                  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib fakeram_256x128.lib)
+
+# Macros of each block, proved as black boxes at their pins
+PNR_EQ_BOXES_nsn_top     := 4
+PNR_EQ_BOXES_nsn_pwr_arb := 0
 
 pnr_quote       = $(subst $(eval) ,$(comma) ,$(foreach w,$(1),'$(w)'))
 comma          := ,
@@ -117,4 +121,8 @@ $(addprefix equivalence-,$(PNR_BLOCKS)): equivalence-%:
 	echo "equivalence            exit $$rc in $$seconds s, $${verdict:-no verdict}" > result.txt; \
 	cat result.txt; \
 	if [ $$rc -ne 0 ]; then tail -20 eqcheck.log; echo "FAIL equivalence-$*"; exit 1; fi; \
+	if [ $(PNR_EQ_BOXES_$*) -gt 0 ] && \
+	   ! echo "$$verdict" | grep -q "compared at their pins alone: $(PNR_EQ_BOXES_$*)\([^0-9]\|$$\)"; then \
+	  echo "FAIL equivalence-$*: expected $(PNR_EQ_BOXES_$*) macros compared at their pins"; \
+	  exit 1; fi; \
 	echo "PASS equivalence-$*"

@@ -48,6 +48,8 @@ synth:
 	regs=$$(get results.rpt registers); \
 	area=$$(get results.rpt area); \
 	cpu=$$(get results.rpt cpu); \
+	macros=$$(get macros.rpt macros); \
+	macro_area=$$(get macros.rpt "macro area"); \
 	unit_cells=$$(awk '$$1 == "total" { print $$2 }' $$out/unit_area.rpt); \
 	unit_regs=$$(awk '$$1 == "total" { print $$3 }' $$out/unit_area.rpt); \
 	if [ "$$unit_cells" != "$$cells" ] || [ "$$unit_regs" != "$$regs" ]; then \
@@ -73,6 +75,7 @@ synth:
 	  echo "total negative slack   $$tns ps"; \
 	  echo "failing endpoints      $$failing"; \
 	  echo "total area             $$area um2"; \
+	  echo "macros                 $$macros, $$macro_area um2 of the total"; \
 	  echo "cells                  $$cells"; \
 	  echo "registers              $$regs"; \
 	  echo "run time               $$(cat $$out/wall_seconds) s wall, $$cpu CPU"; \

@@ -13,6 +13,13 @@ set reset_inputs [dict get {
   nsn_pwr_arb {i_rst_n}
 } $top]
 
+# Save buffer banks, four 256 x 128 macros for SAVE_DEPTH 1024
+set macro_cell fakeram_256x128
+set macro_count [dict get {
+  nsn_top     4
+  nsn_pwr_arb 0
+} $top]
+
 if {![info exists env(FLOW_HOME)] || $env(FLOW_HOME) eq ""} {
   error "synth.tcl: FLOW_HOME is not set, it must point at the ORFS flow"
 }
@@ -28,6 +35,10 @@ set libs [list \
   $lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
   $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
   $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib]
+
+# The macro library is in ns and comes last, because the first library
+# sets the time unit of the run. It has a single corner.
+lappend libs $lib_dir/$macro_cell.lib
 foreach lib $libs {
   if {![file readable $lib]} {
     error "synth.tcl: missing library $lib"
@@ -98,6 +109,12 @@ if {$mapped != $domains} {
   error "synth.tcl: $mapped of $domains clock gates left in the netlist"
 }
 
+# Every bank stays a macro instance with no logic of its own
+set macros [get_cells -hierarchical -filter "ref_name == $macro_cell" *]
+if {[llength $macros] != $macro_count} {
+  error "synth.tcl: [llength $macros] $macro_cell instances, expected $macro_count"
+}
+
 # ============================================================================
 # Reports and netlist
 # ============================================================================
@@ -147,6 +164,23 @@ foreach unit [lsort [array names unit_cells]] {
 }
 puts $report [format "%-20s %8d %8d %12.3f" total $total_cells $total_flops \
   $total_area]
+close $report
+
+# Worst paths out of and into the macros
+if {$macro_count > 0} {
+  set macro_pins [get_pins -of_objects $macros]
+  report_checks -from $macro_pins -digits 1 > $out/macro_paths.rpt
+  report_checks -to $macro_pins -digits 1 >> $out/macro_paths.rpt
+}
+
+# Macro count and area, a part of the total area
+set macro_area 0.0
+foreach cell $macros {
+  set macro_area [expr {$macro_area + [get_property $cell area]}]
+}
+set report [open $out/macros.rpt w]
+puts $report "macros $macro_count $macro_cell"
+puts $report [format "macro area %.3f" $macro_area]
 close $report
 
 write_netlist -flat -paths $out/${top}_syn.v
