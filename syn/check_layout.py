@@ -22,6 +22,13 @@ FINISH_SECTIONS = (
 )
 NUMBER = r"(-?[0-9]+(?:\.[0-9]+)?)"
 
+# Macros of each block, as master and count
+MACROS = {
+    "nsn_top": ("fakeram_256x128", 4),
+    "nsn_pwr_arb": (None, 0),
+}
+MACRO_ARCS = ("setup", "hold", "output")
+
 
 class CheckError(Exception):
     pass
@@ -74,6 +81,46 @@ def check(work, design, wall_file):
                            f"{worst:10.1f} ps, total negative {total:.1f} ps")
             if worst < 0 or total < 0:
                 failures.append(f"{check_name} slack {worst} ps at {corner}")
+
+    # Macro arcs per corner
+    master, expected = MACROS[design]
+    count = int(find(r"^macros ([0-9]+)$", signoff, "6_signoff.rpt"))
+    lines = re.findall(r"^macro (.*)$", signoff, re.MULTILINE)
+    if count != expected:
+        failures.append(f"{count} macros placed, expected {expected}")
+    if len(lines) != count * len(CORNERS):
+        raise CheckError(f"{len(lines)} macro lines in 6_signoff.rpt for "
+                         f"{count} macros at {len(CORNERS)} corners")
+    arc_pattern = (rf"^(\S+) (\S+) ({'|'.join(CORNERS)}) setup (\S+) "
+                   rf"hold (\S+) output (\S+)$")
+    seen = set()
+    for line in lines:
+        match = re.match(arc_pattern, line)
+        if not match:
+            raise CheckError(f"unparsed macro line '{line}' in 6_signoff.rpt")
+        name, cell, corner, *slacks = match.groups()
+        seen.add((name, corner))
+        if cell != master:
+            failures.append(f"macro {name} is {cell}, expected {master}")
+        figures = []
+        for arc, slack in zip(MACRO_ARCS, slacks):
+            if slack == "none":
+                failures.append(f"macro {name} has no {arc} arc at {corner}")
+                figures.append(f"{arc} none")
+                continue
+            value = float(slack)
+            figures.append(f"{arc} {value:.1f}")
+            if value < 0:
+                failures.append(f"macro {name} {arc} slack {value} ps "
+                                f"at {corner}")
+        summary.append(f"macro {name} {corner} slack "
+                       f"{', '.join(figures)} ps")
+    names = {name for name, _ in seen}
+    if len(names) != count or len(seen) != len(lines):
+        raise CheckError("macro lines of 6_signoff.rpt do not give every "
+                         "macro once at each corner")
+    if not count:
+        summary.append("macros                 none")
 
     # Routing
     nets = int(find(r"^signal nets ([0-9]+)$", signoff, "6_signoff.rpt"))

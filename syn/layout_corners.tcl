@@ -47,6 +47,53 @@ puts $report "unrouted nets [llength $unrouted]"
 foreach name [lrange $unrouted 0 19] {
   puts $report "unrouted $name"
 }
+
+# ============================================================================
+# Macro arcs per corner
+# ============================================================================
+# Worst path into each macro (its setup and hold arcs) and out of it (its
+# clock-to-output arc). A macro without Liberty at a corner has no such
+# path there and is written as none.
+proc macro_slack {corner min_max args} {
+  set ends [find_timing_paths {*}$args -path_delay $min_max -scenes $corner \
+    -group_path_count 1 -sort_by_slack]
+  if {[llength $ends] == 0} {
+    return none
+  }
+  return [sta::format_time [[lindex $ends 0] slack] 1]
+}
+
+set macros {}
+foreach inst [[ord::get_db_block] getInsts] {
+  if {[[$inst getMaster] isBlock]} {
+    lappend macros [$inst getName]
+  }
+}
+puts $report "macros [llength $macros]"
+foreach name [lsort $macros] {
+  set cell [sta::find_instance $name]
+  set master [[[ord::get_db_block] findInst $name] getMaster]
+  set clock_pin [sta::find_pin $name/clk]
+  set inputs {}
+  set outputs {}
+  foreach pin [get_pins -of_objects $cell] {
+    set direction [get_property $pin direction]
+    if {$pin eq $clock_pin} {
+      continue
+    } elseif {$direction eq "input"} {
+      lappend inputs $pin
+    } elseif {$direction eq "output"} {
+      lappend outputs $pin
+    }
+  }
+  foreach corner $::env(CORNERS) {
+    set setup  [macro_slack $corner max -to $inputs]
+    set hold   [macro_slack $corner min -to $inputs]
+    set output [macro_slack $corner max -from $clock_pin -through $outputs]
+    puts $report "macro [string map {\\ {}} $name] [$master getName] $corner\
+      setup $setup hold $hold output $output"
+  }
+}
 close $report
 
 # Worst paths of each corner for the reader

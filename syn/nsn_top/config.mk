@@ -13,12 +13,21 @@ export VERILOG_FILES = $(addprefix $(RTL_DIR)/../,$(shell sed -e 's/\#.*//' $(RT
 export SDC_FILE      = $(SYN_DIR)/nsn_top.sdc
 
 # ============================================================================
+# Save buffer macros
+# ============================================================================
+export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram_256x128.lef
+export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# ============================================================================
 # Corners
 # ============================================================================
+# The PDK has one library for the macro, so it serves at both corners
 export CORNER        = WC
 export CORNERS       = WC BC
-export WC_LIB_FILES  = $(WC_NLDM_LIB_FILES)
-export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES)
+export WC_LIB_FILES  = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # ============================================================================
 # Floorplan and placement
