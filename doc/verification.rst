@@ -40,16 +40,22 @@ tb_nsn_misr     MISR against a bit model, checkpoints, late and wrong goldens,
                 final compare on a checkpoint beat
 tb_nsn_seq      shift and capture schedule of the sequencer and the four
                 clock controllers, windows per divide, aborts, waits,
-                compression windows, test-point controller
+                compression windows, test-point controller, in-field
+                sessions with save, restore, suspension, resume and cut
 tb_nsn_kon      every start source and fail reason, watchdogs, soft start,
-                rails, autostart arming, stale results
+                rails, autostart arming, stale results, slice entry and
+                exit order cycle by cycle, every in-field outcome
 tb_nsn_fence    random AXI4 traffic through closes and reopens, interconnect
                 reset, clamped outputs, nothing cut, lost or duplicated
 tb_nsn_gld      OTP latency and backpressure, SECDED injection, stale
                 responses after a reset, streams, quiet outputs after reset
-tb_nsn_acc      register map, access errors, wait states, write-1-to-clear
+tb_nsn_acc      register map, access errors, wait states, write-1-to-clear,
+                in-field enable rule and refusals
 tb_nsn_tap      TAP controller, data registers, crossing, lockout, each reset
                 in mid-access
+tb_nsn_sav      write and read order at every depth and load spacing, both
+                CRCs against a bit-serial CRC-32 of the testbench, a flipped
+                bit in every bank, the clear at a slice start
 =============== =============================================================
 
 3 Top-Level Tests
