@@ -1271,6 +1271,8 @@ enabled                            write with ENABLE 0, CTRL.ABORT,
                                    accepted. CTRL.COMP_ENTER and COMP_EXIT
                                    are refused as well.
 TAP access while enabled           refused with LOCKOUT, as for a key-on run
+TRST* or TLR while enabled         no effect on in-field testing, during or
+                                   between slices
 ================================== ==========================================
 
 The abort is i_sm_abort or CTRL.ABORT. The slice watchdog counts
