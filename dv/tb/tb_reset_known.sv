@@ -38,6 +38,7 @@ module tb_reset_known;
   logic [ 31:0] prdata;
   logic         pready, pslverr;
   logic         done, pass_rail, fail_rail, busy, irq;
+  logic         if_pass_rail, if_fail_rail, if_toggle;
   logic         pwr_req, otp_req;
   logic [ 15:0] otp_addr;
   logic [127:0] chain_si;
@@ -94,6 +95,9 @@ module tb_reset_known;
       .o_fail_rail    (fail_rail),
       .o_busy         (busy),
       .o_irq          (irq),
+      .o_if_pass_rail (if_pass_rail),
+      .o_if_fail_rail (if_fail_rail),
+      .o_if_toggle    (if_toggle),
       .o_pwr_req      (pwr_req),
       .i_pwr_gnt      (1'b0),
       .o_otp_req      (otp_req),
@@ -195,17 +199,19 @@ module tb_reset_known;
   // Control outputs
   // ==========================================================================
   // One flag per control output, in the order of the names below
-  localparam int unsigned NUM_CONTROLS = 27;
+  localparam int unsigned NUM_CONTROLS = 30;
   localparam string CONTROL_NAMES[NUM_CONTROLS] = '{
       "o_tdo_en", "o_pready", "o_pslverr", "o_done", "o_pass_rail", "o_fail_rail",
       "o_busy", "o_irq", "o_pwr_req", "o_otp_req", "o_cut_clk", "o_scan_en",
       "o_test_mode", "o_xb_sel", "o_tp_en", "o_part_rst_n", "o_tester_strobe",
       "o_part_awready", "o_ic_awvalid", "o_part_wready", "o_ic_wvalid", "o_ic_bready",
-      "o_part_bvalid", "o_part_arready", "o_ic_arvalid", "o_ic_rready", "o_part_rvalid"
+      "o_part_bvalid", "o_part_arready", "o_ic_arvalid", "o_ic_rready", "o_part_rvalid",
+      "o_if_pass_rail", "o_if_fail_rail", "o_if_toggle"
   };
 
   function automatic logic [NUM_CONTROLS-1:0] controls_unknown();
     return {
+      $isunknown(if_toggle), $isunknown(if_fail_rail), $isunknown(if_pass_rail),
       $isunknown(part_rvalid), $isunknown(ic_rready), $isunknown(ic_arvalid),
       $isunknown(part_arready), $isunknown(part_bvalid), $isunknown(ic_bready),
       $isunknown(ic_wvalid), $isunknown(part_wready), $isunknown(ic_awvalid),

@@ -3,8 +3,13 @@
 // ============================================================================
 
 // Word of the save buffer's first bank. This is the one place where a test
-// reaches into the design, to plant a restore error in the stored data.
+// reaches into the design, to plant a restore error in the stored data. A
+// synthesized netlist keeps the bank model under its flattened name.
+`ifdef NSN_NETLIST
+`define IFT_SAV_WORD(word) u_dut.\u_sav.u_ram.g_macro.g_bank[0].u_bank .u_bank.mem_r[word]
+`else
 `define IFT_SAV_WORD(word) u_dut.u_sav.u_ram.g_macro.g_bank[0].u_bank.mem_r[word]
+`endif
 
 // ============================================================================
 // Settings
