@@ -4,6 +4,7 @@
 
 NETSIM_OUT     ?= $(BUILD)/netsim
 NETSIM_TEST    ?= keyon_n2
+NETSIM_IF_TEST ?= if_slices_n2
 NETSIM_NETLIST ?= $(SYNTH_OUT)/nsn_top_syn.v
 NETSIM_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
 NETSIM_CONTROLS := 30
@@ -15,9 +16,14 @@ NETSIM_MACROS   = $(ROOT)/rtl/nsn_ram_bank.sv $(TB_DIR)/tb_fakeram.sv
 # which -nospecify ties straight to the pins. Every flop starts at x.
 NETSIM_RUN      = poppy sim --timescale 1ps/1ps -nospecify --build-threads $(TB_JOBS) --seed $(TB_SEED)
 
-.PHONY: netlist-sim netlist-keyon netlist-reset
+.PHONY: netlist-sim netlist-keyon netlist-infield netlist-reset
 
-netlist-sim: netlist-keyon netlist-reset
+netlist-sim: netlist-keyon netlist-infield netlist-reset
+
+# An in-field session on the netlist, save and restore through the macro
+# model, in the same testbench build
+netlist-infield: netlist-keyon
+	@$(MAKE) --no-print-directory netlist-keyon NETSIM_TEST=$(NETSIM_IF_TEST)
 
 NETSIM_RTL      := $(addprefix $(ROOT)/,$(shell sed -e 's/\#.*//' $(ROOT)/rtl/nsn.f))
 
