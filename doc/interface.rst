@@ -1240,11 +1240,18 @@ Token limit or drain limit reached slice skipped before any clock stops,
                                    incremented
 IF_MISS_LIMIT consecutive skips    session ends, in-field fail MISSED. A
                                    completed slice clears the count.
-Abort or slice watchdog before the slice skipped as above, the session ends
-first save edge                    (ABORT) or fails (SLICE_WDOG)
+Abort before the first save edge   slice skipped, partition undisturbed,
+                                   not counted in IF_STATUS.MISSES, the
+                                   session ends (ABORT) within the bounds
+                                   below
+Slice watchdog before the first    slice skipped, partition undisturbed,
+save edge                          not counted in IF_STATUS.MISSES,
+                                   in-field fail SLICE_WDOG
 Abort from the first save edge on  takes effect at the slice's checkpoint:
                                    the slice completes and is decided, then
-                                   the session ends (ABORT)
+                                   the session ends (ABORT). A failing
+                                   slice ends it with its own fail, as
+                                   without the abort.
 Slice watchdog from the first save patterns stop at the end of the current
 edge on                            capture, the save completes if still
                                    running, the restore runs, partition
@@ -1252,7 +1259,9 @@ edge on                            capture, the save completes if still
 Checkpoint or final mismatch       restore runs, partition reset, in-field
                                    fail CKPT_FAIL or FINAL_FAIL
 Double-bit error in a seed, golden restore runs, partition reset, in-field
-or mask record of the slice        fail STREAM_DED
+or mask record                     fail STREAM_DED, in the first slice
+                                   decided (step 7) after the record is
+                                   read
 Double-bit error in the descriptor session ends with in-field fail DESC_DED
                                    before any slice
 CRC mismatch on restore            partition reset, in-field fail CRC
@@ -1277,11 +1286,44 @@ TRST* or TLR while enabled         no effect on in-field testing, during or
 
 The abort is i_sm_abort or CTRL.ABORT. The slice watchdog counts
 IF_SLICE_LIMIT cycles from the grant to the fence opening. Two more limits
-keep a slice bounded when the sequencer stops answering. A slice cut by the
-watchdog whose restore has not ended 16 x SAVE_DEPTH + 1,024 cycles after
-the cut is ended as a SLICE_WDOG fail with the partition reset, and a
-sequencer that has not reported an abort before the first save edge within
-32 cycles is left behind as the slice is skipped.
+keep a slice bounded when the sequencer stops answering. A sequencer that
+has not reported an abort before the first save edge within 32 cycles is
+left behind as the slice is skipped, and a slice cut by the watchdog whose
+restore has not ended 16 x SAVE_DEPTH + 1,024 cycles after the cut is
+ended as a SLICE_WDOG fail with the partition reset.
+
+An abort is taken in every state of a session, including the descriptor
+check and the last cycle of a slice. An abort before the first save edge
+releases the token and ends in-field testing (o_pwr_req low, in-field rails
+at rest, IF_STATUS.ACTIVE clear) within the number of i_clk edges listed
+below, and IF_CTRL.ENABLE reads 0 one cycle later. The count starts at the
+edge that completes the APB write of CTRL.ABORT, or at the first edge that
+samples i_sm_abort high. The phase is the one in force when the abort
+reaches the in-field sequence, one edge after the count starts for
+CTRL.ABORT and two edges after it for i_sm_abort. The bounds hold with
+i_axi_rst_n high.
+
+============================================ ========== ==========
+Phase when the abort is taken                CTRL.ABORT i_sm_abort
+============================================ ========== ==========
+Descriptor fetch, or wait for the period     1          2
+Descriptor check                             2          3
+Token wait                                   1          2
+Drain, no acknowledge in that cycle          1          2
+Drain, acknowledge in that cycle             5          6
+Clocks stopped, test mode low                4          5
+Test mode high, before the first save edge   37         38
+============================================ ========== ==========
+
+After the clocks have stopped, they resume before o_pwr_req falls and the
+partition is not reset. The last bound includes the 32 cycles after which
+a sequencer that has not reported the abort is left behind.
+
+Seed, golden and mask records are read from the OTP ahead of their
+patterns, as far as the stream FIFOs allow, so a record can be read during
+an earlier slice than the one that uses it, or between slices. A
+double-bit error is flagged when the record is read. The slice that fails
+is the first one decided after that read, whichever slice uses the record.
 
 14.6 Registers
 --------------
@@ -1296,11 +1338,29 @@ ACTIVE is set from the accepted enable to the end of in-field testing.
 IN_SLICE is set from the token request to the fence opening. RESULT_VALID
 and LAST_PASS describe the last completed slice, and LAST_REASON its reason
 code (section 8.3, with 11 CRC, 12 MISSED and 13 SLICE_WDOG added), or the
-reason that ended in-field testing. FAIL is the latched in-field fail.
+reason that ended in-field testing. A skipped slice leaves RESULT_VALID,
+LAST_PASS and IF_SLICES unchanged. A slice aborted from its first save edge
+on is completed, so it sets RESULT_VALID and LAST_PASS from its own
+compares and counts in IF_SLICES, and LAST_REASON then reads ABORT after a
+passing slice and the fail reason after a failing one. FAIL is the latched
+in-field fail. It is set by every in-field fail of section 14.5 and never
+by an abort.
 IF_CLEAR.CLEAR zeroes RESULT_VALID, LAST_PASS, LAST_REASON, FAIL,
 START_REFUSED, IF_SLICES, IF_SESSIONS and IF_FIRST_FAIL. It does not change
 the rails or the consecutive-skip count. A write of IF_CTRL with ENABLE 0
 while enabled clears ENABLE only, and the other fields keep their values.
+
+The run-result registers (MISR, FIRST_FAIL, CKPT_COUNT, PAT_DONE) follow
+the session. Between its slices MISR, CKPT_COUNT and PAT_DONE read as the
+key-on run of the same image does after the slice's last checkpoint, and
+FIRST_FAIL is not valid. The next session starts in the cycle in which
+o_if_toggle changes for a session's final slice. From the following i_clk
+edge the run-result registers read as at a run start (zero, FIRST_FAIL not
+valid) and STATUS.SEC_SEEN and DED_SEEN are clear, so the final values of
+a session cannot be read. When in-field testing ends for any other reason,
+these registers keep their values until the next key-on run or session
+starts. CKPT_BUF is not cleared, and entry j mod 32 holds checkpoint j of
+the session until a later checkpoint overwrites it.
 
 14.7 Save buffer
 ----------------

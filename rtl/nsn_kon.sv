@@ -75,7 +75,6 @@ module nsn_kon
     output if_status_t o_if_status,
     output logic o_if_disable,  // pulse, clears IF_CTRL.ENABLE
     output logic o_if_active,  // level, enabled session
-    output logic o_if_mode,
     output logic o_seq_resume,
     output logic o_seq_cut,
     input logic i_seq_save_started,
@@ -897,7 +896,6 @@ module nsn_kon
   assign o_source        = source_r;
   assign o_run_start     = run_start_r || if_run_start;
   assign o_if_active     = if_session;
-  assign o_if_mode       = if_session;
   assign o_start_refused = refused_r;
 
   // ==========================================================================

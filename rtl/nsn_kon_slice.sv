@@ -109,6 +109,7 @@ module nsn_kon_slice
 
   logic                     enabled;
   logic                     active;
+  logic                     active_nxt;
   logic                     in_slice_nxt;
   logic      [  WDOG_W-1:0] wait_left_r;
   logic      [  WDOG_W-1:0] wait_left_nxt;
@@ -193,6 +194,7 @@ module nsn_kon_slice
 
   assign enabled      = i_if_cfg.enable;
   assign active       = (state_r != IF_OFF) && (state_r != IF_END);
+  assign active_nxt   = (state_nxt != IF_OFF) && (state_nxt != IF_END);
   assign period_due   = (period_left_r == '0);
   assign wait_over    = (wait_left_r == '0);
   assign axi_hit      = axi_hit_r || !i_axi_rst_n;
@@ -264,16 +266,23 @@ module nsn_kon_slice
         end
       end
 
-      // session start, descriptor fetch and check
-      IF_FETCH: begin
-        if (i_abort) begin
+      // session start, descriptor fetch, wait for the period
+      IF_FETCH, IF_WAIT: begin
+        if (abort_any) begin
           end_now    = 1'b1;
           end_hw     = 1'b1;
           end_reason = RSN_ABORT;
         end else if (!enabled) begin
           end_now = 1'b1;
-        end else if (!start_pulse_r && i_desc_done) begin
-          state_nxt = IF_CHECK;
+        end else if (state_r == IF_FETCH) begin
+          if (!start_pulse_r && i_desc_done) begin
+            state_nxt = IF_CHECK;
+          end
+        end else if (period_due && i_kon_quiet) begin
+          state_nxt     = IF_TOKEN;
+          slice_go      = 1'b1;
+          wait_left_nxt = i_if_cfg.token_limit;
+          skip_nxt      = FIN_DONE;
         end
       end
 
@@ -286,21 +295,6 @@ module nsn_kon_slice
           end_reason = desc_ded_r ? RSN_DESC_DED : RSN_DESC_INVALID;
         end else begin
           state_nxt = IF_WAIT;
-        end
-      end
-
-      IF_WAIT: begin
-        if (i_abort) begin
-          end_now    = 1'b1;
-          end_hw     = 1'b1;
-          end_reason = RSN_ABORT;
-        end else if (!enabled) begin
-          end_now = 1'b1;
-        end else if (period_due && i_kon_quiet) begin
-          state_nxt     = IF_TOKEN;
-          slice_go      = 1'b1;
-          wait_left_nxt = i_if_cfg.token_limit;
-          skip_nxt      = FIN_DONE;
         end
       end
 
@@ -360,7 +354,7 @@ module nsn_kon_slice
           wait_left_nxt = (i_cfg.post_settle == '0) ? WDOG_W'(1) : WDOG_W'(i_cfg.post_settle);
         end else if (i_seq_save_started && wdog_exp && !cut_r) begin
           wait_left_nxt = WDOG_W'(FORCE_CYCLES);
-        end else if (!i_seq_save_started && (abort_any || wdog_exp)) begin
+        end else if (!i_seq_save_started && !cut_r && (abort_any || wdog_exp)) begin
           state_nxt     = IF_ABORT;
           seq_abort_now = 1'b1;
           wait_left_nxt = WDOG_W'(GRACE_CYCLES);
@@ -452,7 +446,7 @@ module nsn_kon_slice
             end_hw     = 1'b1;
             end_fail   = 1'b1;
             end_reason = slice_reason_r;
-          end else if (abort_pend_r) begin
+          end else if (abort_any) begin
             end_now    = 1'b1;
             end_hw     = 1'b1;
             end_reason = RSN_ABORT;
@@ -558,7 +552,11 @@ module nsn_kon_slice
         slice_pass_r <= 1'b0;
         slice_fail_r <= 1'b0;
       end else begin
-        if (in_slice_nxt && i_abort) begin
+        // An abort is kept in every state of a session, because the
+        // descriptor check and a skip to the period wait do not act on it.
+        if (!active_nxt) begin
+          abort_pend_r <= 1'b0;
+        end else if (i_abort) begin
           abort_pend_r <= 1'b1;
         end
         if (finish) begin

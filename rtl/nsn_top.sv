@@ -329,7 +329,6 @@ module nsn_top
   if_status_t                   if_status;
   logic                         if_disable;
   logic                         if_active;
-  logic                         if_mode;
   logic                         seq_resume;
   logic                         seq_cut;
   logic                         save_started;
@@ -483,7 +482,6 @@ module nsn_top
       .o_if_status       (if_status),
       .o_if_disable      (if_disable),
       .o_if_active       (if_active),
-      .o_if_mode         (if_mode),
       .o_seq_resume      (seq_resume),
       .o_seq_cut         (seq_cut),
       .i_seq_save_started(save_started),
@@ -663,7 +661,7 @@ module nsn_top
       .o_pat_load     (pat_load),
       .o_pat_idx      (pat_idx),
       .o_tester_strobe(o_tester_strobe),
-      .i_if_mode      (if_mode),
+      .i_if_mode      (if_active),
       .i_slice_len    (if_cfg.slice_len),
       .i_save_div     (if_cfg.save_div),
       .i_resume       (seq_resume),
@@ -821,7 +819,7 @@ module nsn_top
       .i_rst_n    (rst_n),
       .i_cfg      (cfg),
       .i_test_mode(test_mode),
-      .i_hold     (if_mode),
+      .i_hold     (if_active),
       .i_pat_load (pat_load),
       .i_pat_idx  (pat_idx),
       .i_ring     (ring),

@@ -84,7 +84,6 @@ module tb_nsn_kon;
   if_status_t                if_status;
   logic                      if_disable;
   logic                      if_active;
-  logic                      if_mode;
   logic                      seq_resume;
   logic                      seq_cut;
   logic                      seq_save_started;
@@ -218,7 +217,6 @@ module tb_nsn_kon;
       .o_if_status       (if_status),
       .o_if_disable      (if_disable),
       .o_if_active       (if_active),
-      .o_if_mode         (if_mode),
       .o_seq_resume      (seq_resume),
       .o_seq_cut         (seq_cut),
       .i_seq_save_started(seq_save_started),
@@ -435,7 +433,7 @@ module tb_nsn_kon;
     end
     if (!rst_n || !test_mode) begin
       seq_running = 1'b0;
-    end else if (seq_start && !if_mode) begin
+    end else if (seq_start && !if_active) begin
       seq_running = 1'b1;
       seq_pos     = 0;
       seq_edges   = 0;
@@ -617,7 +615,7 @@ module tb_nsn_kon;
       ifm_ckpt_fail    <= 1'b0;
       first_fail_vld   <= 1'b0;
       crc_equal        <= 1'b1;
-    end else if ((seq_start || seq_resume) && if_mode) begin
+    end else if ((seq_start || seq_resume) && if_active) begin
       if (!test_mode || !clk_stop) begin
         fail("sequencer started without test mode and stopped clocks");
       end
@@ -794,6 +792,7 @@ module tb_nsn_kon;
   bit          m_se_d;
   bit          m_toggle_d;
   int unsigned toggles;
+  int          t_toggle;
   int unsigned post_settle_n;
 
   initial begin
@@ -831,6 +830,7 @@ module tb_nsn_kon;
       end
       if (if_toggle !== m_toggle_d) begin
         toggles++;
+        t_toggle = int'(cycles);
       end
       if (pwr_req && !m_req_d && if_active) begin
         in_rec      = 1'b1;
@@ -1446,6 +1446,52 @@ module tb_nsn_kon;
     end
   endtask
 
+  // Abort latency: i_clk edges from the edge that completes the register
+  // write (here the edge before reg_abort is high) or the first edge that
+  // samples i_sm_abort high, to the first edge after which the token is
+  // released and in-field testing is at rest.
+  localparam int unsigned ABORT_PIN_EXTRA = 1;
+
+  int unsigned abort_took;
+
+  task automatic abort_now(bit from_pin, int unsigned limit = 2_000);
+    int unsigned start;
+    start = cycles;
+    if (from_pin) begin
+      sm_abort_pin <= 1'b1;
+    end else begin
+      reg_abort <= 1'b1;
+    end
+    step();
+    reg_abort <= 1'b0;
+    while ((pwr_req || if_active || if_pass_rail || !if_fail_rail) && cycles - start < limit) begin
+      step();
+    end
+    sm_abort_pin <= 1'b0;
+    abort_took = cycles - start - (from_pin ? 1 : 0);
+  endtask
+
+  task automatic expect_abort_within(string where, bit from_pin, int unsigned bound);
+    int unsigned want;
+    string       source;
+    want   = bound + (from_pin ? ABORT_PIN_EXTRA : 0);
+    source = from_pin ? "the pin" : "the register";
+    if (abort_took > want) begin
+      fail($sformatf("abort %s from %s took %0d cycles, bound %0d", where, source, abort_took,
+                     want));
+    end
+    $display("tb_nsn_kon: abort %s from %s, %0d cycles", where, source, abort_took);
+  endtask
+
+  // the slice before the abort passed and stays the last result
+  task automatic expect_last_kept(int unsigned slices, int unsigned toggles_want);
+    if (!if_status.result_valid || !if_status.last_pass || if_status.slices != slices
+        || toggles != toggles_want) begin
+      fail($sformatf("skipped slice changed the result: valid %0b pass %0b slices %0d toggles %0d",
+                     if_status.result_valid, if_status.last_pass, if_status.slices, toggles));
+    end
+  endtask
+
   // ==========================================================================
   // Scenarios
   // ==========================================================================
@@ -1917,7 +1963,7 @@ module tb_nsn_kon;
     count_before = fetch_starts;
     bound        = run_starts;
     enable_if();
-    if (!in_system || !run_active || !if_mode || if_status.active !== 1'b1) begin
+    if (!in_system || !run_active || !if_active || if_status.active !== 1'b1) begin
       fail("session levels not raised");
     end
     wait_slices(1);
@@ -1947,6 +1993,10 @@ module tb_nsn_kon;
     step(3);
     if (if_status.sessions != 1 || fetch_starts != count_before + 2 || run_starts != bound + 2) begin
       fail("final slice did not wrap the session at once");
+    end
+    if (int'(start_cycle) != t_toggle) begin
+      fail($sformatf("session run start at cycle %0d, final slice toggle at %0d", start_cycle,
+                     t_toggle));
     end
     if (!if_pass_rail || toggles != 3) begin
       fail("rails left pass at the wrap");
@@ -2025,6 +2075,24 @@ module tb_nsn_kon;
     wait_if_end();
     expect_fail_slice(6);
     expect_if_end(RSN_STREAM_DED, 1'b1, 1'b1);
+    stream_ded = 1'b0;
+
+    // a record read between slices fails the next slice
+    begin_if_case("in-field: stream DED between slices");
+    enable_if();
+    wait_slices(1);
+    expect_pass_slice();
+    step(5);
+    if (if_status.in_slice || pwr_req) begin
+      fail("stream DED case: not between slices");
+    end
+    stream_ded = 1'b1;
+    wait_if_end();
+    expect_fail_slice(6);
+    expect_if_end(RSN_STREAM_DED, 1'b1, 1'b1);
+    if (if_status.slices != 2 || slices_seen != 2 || if_status.last_pass || toggles != 2) begin
+      fail("stream DED between slices did not fail the next slice");
+    end
     stream_ded = 1'b0;
 
     begin_if_case("in-field: token limit and miss limit");
@@ -2116,6 +2184,7 @@ module tb_nsn_kon;
     begin_if_case("in-field: abort after the save started");
     enable_if();
     wait_go();
+    bound = run_starts;
     while (!seq_save_started) begin
       step();
     end
@@ -2125,6 +2194,193 @@ module tb_nsn_kon;
     expect_if_end(RSN_ABORT, 1'b0, 1'b1);
     if (if_status.slices != 1 || !if_status.last_pass || toggles != 1) begin
       fail("aborted slice not completed");
+    end
+    if (if_status.fail || !if_status.result_valid || run_starts != bound) begin
+      fail("abort after the save set FAIL or started a session");
+    end
+
+    // Aborts before the first save edge, one passing slice first so that
+    // the rails and the last result have something to keep.
+    begin_if_case("in-field: abort latency in the token wait");
+    enable_if();
+    wait_slices(1);
+    gnt_mode = GNT_NEVER;
+    wait_req();
+    step(10);
+    count_before = run_starts;
+    abort_now(1'b1);
+    expect_abort_within("in the token wait", 1'b1, 1);
+    wait_if_end();
+    expect_skip(1'b0);
+    expect_if_end(RSN_ABORT, 1'b0, 1'b1);
+    expect_last_kept(1, 1);
+    if (run_starts != count_before) begin
+      fail("run start after an abort in the token wait");
+    end
+    gnt_mode = GNT_NORMAL;
+
+    // a drain limit far above the bound, so only an abort taken at once
+    // ends the slice in time
+    begin_if_case("in-field: abort latency in the drain");
+    if_cfg.drain_limit = 32'd1_000;
+    if_cfg.period      = 32'd200;
+    enable_if();
+    wait_slices(1);
+    hold_read = 1'b1;
+    read_req++;
+    wait_req();
+    while (!pwr_gnt) begin
+      step();
+    end
+    step(10);
+    if (u_dut.fence_ack || clk_stop) begin
+      fail("drain case: the fence acknowledged before the abort");
+    end
+    abort_now(1'b1);
+    expect_abort_within("in the drain", 1'b1, 1);
+    hold_read = 1'b0;
+    wait_if_end();
+    expect_skip(1'b0);
+    expect_if_end(RSN_ABORT, 1'b0, 1'b1);
+    expect_last_kept(1, 1);
+    step(10);
+
+    begin_if_case("in-field: abort latency in the period wait");
+    enable_if();
+    wait_slices(1);
+    step(5);
+    if (pwr_req || if_status.in_slice) begin
+      fail("period wait case: a slice is running");
+    end
+    abort_now(1'b0);
+    expect_abort_within("in the period wait", 1'b0, 1);
+    wait_if_end();
+    expect_if_end(RSN_ABORT, 1'b0, 1'b1);
+    expect_last_kept(1, 1);
+
+    // the acknowledge and the abort in the same cycle: the clocks stop
+    // and the abort is taken there
+    begin_if_case("in-field: abort latency with the drain acknowledge");
+    enable_if();
+    wait_slices(1);
+    bound = 0;
+    while (!(u_dut.u_slice.state_r == 4'd5 && u_dut.fence_ack) && bound < 2_000) begin
+      step();
+      bound++;
+    end
+    if (!(u_dut.u_slice.state_r == 4'd5 && u_dut.fence_ack)) begin
+      fail("drain acknowledge not seen");
+    end
+    abort_now(1'b0);
+    expect_abort_within("with the drain acknowledge", 1'b0, 5);
+    wait_if_end();
+    expect_skip(1'b1);
+    expect_if_end(RSN_ABORT, 1'b0, 1'b1);
+    expect_last_kept(1, 1);
+
+    begin_if_case("in-field: abort latency with the clocks stopped");
+    enable_if();
+    wait_slices(1);
+    while (!clk_stop) begin
+      step();
+    end
+    if (test_mode) begin
+      fail("clock stop case: test mode already high");
+    end
+    abort_now(1'b0);
+    expect_abort_within("with the clocks stopped", 1'b0, 4);
+    wait_if_end();
+    expect_skip(1'b1);
+    expect_if_end(RSN_ABORT, 1'b0, 1'b1);
+    expect_last_kept(1, 1);
+    if (t_go >= 0 || t_tm_up >= 0) begin
+      fail({"sequencer started after an abort with the clocks stopped: ", stamps()});
+    end
+
+    begin_if_case("in-field: abort latency before the save, sequencer answers");
+    if_cfg.save_div = DIV_8;
+    enable_if();
+    wait_slices(1);
+    wait_go();
+    abort_now(1'b0);
+    expect_abort_within("before the save", 1'b0, 37);
+    wait_if_end();
+    expect_skip(1'b1);
+    expect_if_end(RSN_ABORT, 1'b0, 1'b1);
+    expect_last_kept(1, 1);
+
+    begin_if_case("in-field: abort latency before the save, sequencer hung");
+    if_cfg.save_div = DIV_8;
+    ifm_hang_abort  = 1'b1;
+    enable_if();
+    wait_slices(1);
+    wait_go();
+    abort_now(1'b1);
+    expect_abort_within("before the save with the sequencer hung", 1'b1, 37);
+    wait_if_end();
+    expect_skip(1'b1);
+    expect_if_end(RSN_ABORT, 1'b0, 1'b1);
+    expect_last_kept(1, 1);
+    ifm_state = IFM_IDLE;
+
+    begin_if_case("in-field: abort after the save, failing slice");
+    ifm_fail_slice = 0;
+    enable_if();
+    wait_go();
+    while (!seq_save_started) begin
+      step();
+    end
+    pulse_reg_abort();
+    wait_if_end();
+    expect_fail_slice(6);
+    expect_if_end(RSN_CKPT_FAIL, 1'b1, 1'b1);
+    if (!if_status.result_valid || if_status.last_pass || if_status.slices != 1 || toggles != 1
+        || !if_status.first_fail_vld) begin
+      fail("failing slice after an abort not reported");
+    end
+
+    // The descriptor check takes one cycle and a slice ends in one cycle;
+    // an abort in either must still end the session.
+    begin_if_case("in-field: abort during the descriptor check");
+    desc_delay = 5;
+    en_set_req = 1'b1;
+    bound      = 0;
+    while (u_dut.u_slice.state_r != 4'd2 && bound < 100) begin
+      step();
+      bound++;
+    end
+    if (u_dut.u_slice.state_r != 4'd2) begin
+      fail("descriptor check not reached");
+    end
+    abort_now(1'b0);
+    expect_abort_within("during the descriptor check", 1'b0, 2);
+    wait_if_end();
+    expect_if_end(RSN_ABORT, 1'b0, 1'b1);
+    if (slices_seen != 0) begin
+      fail("slice after an abort during the descriptor check");
+    end
+    desc_delay = 0;
+
+    begin_if_case("in-field: abort in the last cycle of a final slice");
+    ifm_slices = 1;
+    enable_if();
+    wait_go();
+    count_before = run_starts;
+    bound        = 0;
+    while (!u_dut.u_slice.finish && bound < 5_000) begin
+      step();
+      bound++;
+    end
+    abort_now(1'b0);
+    expect_abort_within("in the last cycle of a slice", 1'b0, 2);
+    wait_if_end();
+    expect_pass_slice();
+    expect_if_end(RSN_ABORT, 1'b0, 1'b1);
+    if (!if_status.result_valid || !if_status.last_pass || if_status.slices != 1
+        || if_status.sessions != 1 || toggles != 1 || run_starts != count_before) begin
+      fail($sformatf("slice ended with an abort: valid %0b pass %0b slices %0d sessions %0d toggles %0d run starts %0d",
+                     if_status.result_valid, if_status.last_pass, if_status.slices,
+                     if_status.sessions, toggles, run_starts - count_before));
     end
 
     begin_if_case("in-field: slice watchdog in the drain");
