@@ -1450,6 +1450,300 @@ task automatic test_ift_trst();
 endtask
 
 // ============================================================================
+// Aborts around the save, hold with a busy port
+// ============================================================================
+// Furthest the abort is moved ahead of the first save edge
+localparam int unsigned IFT_SWEEP_MAX = 16;
+
+// Interconnect latency that keeps bursts outstanding at every close
+localparam int unsigned IFT_BUSY_MIN = 200;
+localparam int unsigned IFT_BUSY_MAX = 400;
+
+// First save edge of each attempt, stamped like the slice monitor
+longint unsigned ift_first_edge[IFT_ATTEMPTS_MAX];
+int unsigned     ift_edge_attempt = 32'hFFFF_FFFF;
+
+always @(posedge cut_clk[0]) begin
+  if (ift_active && ift_tm_before === 1'b1 && scan_en_before_edge[0] === 1'b1 &&
+      ift_edge_attempt != ift_cur) begin
+    ift_edge_attempt        = ift_cur;
+    ift_first_edge[ift_cur] = ift_now();
+  end
+end
+
+// Fence of a busy port. READY towards the partition does not mark the
+// close and the opening while bursts are outstanding, so the hold is taken
+// from the grant, which comes before the close request, to the token
+// release, which comes after the opening. The drain at the fence ends with
+// the last response taken at the interconnect side.
+bit              ift_port_watch = 1'b0;
+int unsigned     ift_port_attempt = 32'hFFFF_FFFF;
+bit              ift_port_granted                    [IFT_ATTEMPTS_MAX];
+bit              ift_port_stopped                    [IFT_ATTEMPTS_MAX];
+longint unsigned ift_port_grant                      [IFT_ATTEMPTS_MAX];
+longint unsigned ift_port_drained                    [IFT_ATTEMPTS_MAX];
+int unsigned     ift_port_open_grant                 [IFT_ATTEMPTS_MAX];
+int unsigned     ift_port_open_stop                  [IFT_ATTEMPTS_MAX];
+int unsigned     ift_port_responses                  [IFT_ATTEMPTS_MAX];
+
+always @(negedge clk) begin : ift_port_monitor
+  longint unsigned now;
+  int unsigned     a;
+  now = ift_now();
+  if (ift_port_watch && ift_active) begin
+    if (ift_port_attempt != ift_cur) begin
+      a                     = ift_cur;
+      ift_port_attempt      = a;
+      ift_port_granted[a]   = 1'b0;
+      ift_port_stopped[a]   = 1'b0;
+      ift_port_responses[a] = 0;
+    end
+    a = ift_port_attempt;
+    if (!ift_port_granted[a] && pwr_gnt === 1'b1) begin
+      ift_port_granted[a]    = 1'b1;
+      ift_port_grant[a]      = now;
+      ift_port_drained[a]    = now;
+      ift_port_open_grant[a] = u_if_sub.open_requests();
+    end
+    if (ift_port_granted[a] && !ift_port_stopped[a]) begin
+      if (test_mode === 1'b1) begin
+        ift_port_stopped[a]   = 1'b1;
+        ift_port_open_stop[a] = u_if_sub.open_requests();
+      end else if ((ic_rvalid === 1'b1 && ic_rready === 1'b1) ||
+                   (ic_bvalid === 1'b1 && ic_bready === 1'b1)) begin
+        ift_port_drained[a] = now;
+        ift_port_responses[a]++;
+      end
+    end
+  end
+end
+
+// Workload and reference copy with the AXI4 port idle, so that READY
+// still marks the close request and the opening
+task automatic ift_reference();
+  wait_part_out_of_reset(4000);
+  if_ref_start();
+  wait_cycles(400);
+  if_part_resets = 0;
+  if_pin_checks  = 1'b1;
+endtask
+
+task automatic ift_restart();
+  ift_write(REG_IF_CLEAR, 32'h1);
+  ift_enable();
+endtask
+
+task automatic ift_wait_grant(input int unsigned limit, output longint unsigned at);
+  for (int unsigned i = 0; i < limit; i++) begin
+    if (ift_active && pwr_gnt === 1'b1) begin
+      at = ift_now();
+      return;
+    end
+    @(posedge clk);
+  end
+  fail($sformatf("no slice granted within %0d cycles", limit));
+  at = ift_now();
+endtask
+
+task automatic ift_abort(input bit pin, output longint unsigned at);
+  if (pin) begin
+    @(posedge clk);
+    #(DRIVE_SKEW_PS);
+    sm_abort = 1'b1;
+    at       = ift_now() + 1;
+    wait_cycles(6);
+    #(DRIVE_SKEW_PS);
+    sm_abort = 1'b0;
+  end else begin
+    ift_write(REG_CTRL, 32'h1 << CTRL_ABORT);
+    at = ift_now();
+  end
+endtask
+
+// An aborted slice that had passed its first save edge: the slice runs to
+// its checkpoint, the partition resumes restored and the session ends. The
+// skipped slice that closes the test also checks that no slice follows.
+task automatic ift_check_abort_done(input string what);
+  logic [31:0] value;
+  ift_check_pass_pins(0, 1'b1);
+  ift_check_ckpts(0, 1'b0);
+  void'(if_compare_all(what));
+  ift_read(REG_IF_SLICES, value);
+  expect_eq($sformatf("IF_SLICES after %s", what), 64'(value), 64'(1));
+  ift_read(REG_IF_CTRL, value);
+  expect_eq($sformatf("IF_CTRL.ENABLE after %s", what), 64'(value[IF_CTRL_ENABLE]), 64'(0));
+  ift_expect_status($sformatf("after %s", what), 32'hF3, 32'(REASON_ABORT) << IF_ST_REASON_LSB);
+  expect_eq($sformatf("in-field rails after %s", what), 64'({if_pass_rail, if_fail_rail}),
+            64'(RAILS_FAIL));
+endtask
+
+// An aborted slice that had not reached its first save edge: no shift
+// edge, no partition reset, at most a clock stall, and the session ends
+task automatic ift_check_abort_skip(input string what);
+  int unsigned a;
+  logic [31:0] value;
+  a = ift_consumed - 1;
+  expect_eq($sformatf("shift edges in %s", what), 64'(ift_edges[a]), 64'(0));
+  expect_eq($sformatf("partition reset cycles in %s", what), 64'(ift_rst_low[a]), 64'(0));
+  if (ift_tm_rises[a] == 0) begin
+    ift_check_skip(what, 1'b0);
+  end else begin
+    expect_eq($sformatf("test-mode entries in %s", what), 64'(ift_tm_rises[a]), 64'(1));
+    ift_check_stall(a, 0, 1'b1);
+  end
+  expect_eq($sformatf("o_if_toggle changes in %s", what), 64'(ift_toggles - ift_toggle_base),
+            64'(0));
+  void'(if_compare_all(what));
+  ift_read(REG_IF_SLICES, value);
+  expect_eq($sformatf("IF_SLICES after %s", what), 64'(value), 64'(0));
+  ift_read(REG_IF_STATUS, value);
+  $display("RESULT: %s: test mode %0d times, IF_STATUS 0x%08h (misses %0d)", what, ift_tm_rises[a],
+           value, value[IF_ST_MISSES_LSB+:8]);
+  ift_expect_end(what, REASON_ABORT, 2);
+endtask
+
+// Aborts at the first and the last save edge, then ever earlier ahead of
+// the first save edge until one skips the slice. The grant precedes the
+// first save edge by a fixed time with the port idle, so the first attempt
+// gives the place of every later abort.
+task automatic test_ift_abort_edges();
+  longint unsigned grant;
+  longint unsigned called;
+  longint unsigned written;
+  longint unsigned first_edge;
+  longint unsigned to_edge;
+  longint unsigned write_cycles;
+  int unsigned     a;
+  bit              skipped;
+  string           what;
+  ift_keyon();
+  ift_reference();
+
+  // first save edge, by CTRL.ABORT
+  ift_enable();
+  ift_wait_grant(4 * ift_period, grant);
+  ift_wait_edge(1, 4 * ift_period);
+  a      = ift_cur;
+  called = ift_now();
+  ift_abort(1'b0, written);
+  write_cycles = written - called;
+  to_edge      = ift_first_edge[a] - grant;
+  $display(
+      "RESULT: CTRL.ABORT written at save edge %0d of %0d, %0d cycles after the first; grant to first save edge %0d cycles, write %0d cycles",
+      ift_edges[a], ift_len, written - ift_first_edge[a], to_edge, write_cycles);
+  ift_next_end("slice aborted at save edge 1");
+  ift_check_abort_done("an abort at save edge 1");
+
+  // last save edge, by i_sm_abort
+  ift_restart();
+  ift_wait_edge(ift_len, 4 * ift_period);
+  a = ift_cur;
+  ift_abort(1'b1, written);
+  $display("RESULT: i_sm_abort raised at save edge %0d of %0d", ift_edges[a], ift_len);
+  ift_next_end("slice aborted at save edge L");
+  ift_check_abort_done("an abort at save edge L");
+
+  // ahead of the first save edge
+  skipped = 1'b0;
+  for (int unsigned ahead = 1; ahead <= IFT_SWEEP_MAX && !skipped; ahead++) begin
+    if (64'(ahead) + write_cycles > to_edge) begin
+      break;
+    end
+    ift_restart();
+    ift_wait_grant(4 * ift_period, grant);
+    wait_cycles(32'(to_edge - write_cycles) - ahead);
+    ift_abort(1'b0, written);
+    first_edge = grant + to_edge;
+    what       = $sformatf("an abort %0d cycles ahead of the first save edge", first_edge - written);
+    ift_next_end(what);
+    a = ift_consumed - 1;
+    if (ift_edges[a] == 0) begin
+      skipped = 1'b1;
+      ift_check_abort_skip(what);
+    end else begin
+      $display("RESULT: %s: %0d shift edges, the slice ran to its checkpoint", what, ift_edges[a]);
+      expect_eq($sformatf("first save edge after %s", what), 64'(ift_first_edge[a]),
+                64'(first_edge));
+      ift_check_abort_done(what);
+    end
+  end
+  if (!skipped) begin
+    fail($sformatf("no abort up to %0d cycles ahead of the first save edge skipped the slice",
+                   IFT_SWEEP_MAX));
+  end
+  expect_eq("partition resets with the aborts", 64'(if_part_resets), 64'(0));
+  $display("RESULT: %0d cycles compared with the reference copy, %0d samples of the workload",
+           if_cmp_cycles, u_workload.samples);
+  if_pin_checks = 1'b0;
+  ift_expect_keyon("after the aborts");
+endtask
+
+// Hold of a slice whose fence waits for outstanding bursts. The measured
+// hold and drain both begin at the grant, so the check amounts to the time
+// from the last response to the token release against the bound without
+// its drain term.
+task automatic ift_check_busy_hold(input int unsigned a, input int unsigned k);
+  longint unsigned hold;
+  longint unsigned drain;
+  longint unsigned bound;
+  if (!ift_port_granted[a] || !ift_port_stopped[a] || !ift_resumed[a][0]) begin
+    fail($sformatf("slice %0d: no grant, stop and resume seen", k));
+    return;
+  end
+  hold  = ift_req_fall[a] - ift_port_grant[a];
+  drain = ift_port_drained[a] - ift_port_grant[a];
+  bound = longint'(ift_bound[k]) + drain;
+  $display(
+      "RESULT: slice %0d hold %0d cycles, drain %0d (%0d requests open at the grant, %0d responses), clocks stop %0d cycles after the drain, bound %0d",
+      k, hold, drain, ift_port_open_grant[a], ift_port_responses[a],
+      ift_last_func[a][0] - ift_port_drained[a], bound);
+  if (ift_port_open_grant[a] == 0) begin
+    fail($sformatf("slice %0d: no request open at the interconnect at the grant", k));
+  end
+  if (ift_port_open_stop[a] != 0) begin
+    fail($sformatf("slice %0d: %0d requests open at the interconnect when test mode rose", k,
+                   ift_port_open_stop[a]));
+  end
+  if (hold > bound) begin
+    fail($sformatf("slice %0d held the partition %0d cycles, above the bound of %0d", k, hold, bound
+         ));
+  end
+endtask
+
+// Slices with the workload's bursts outstanding at every close: the hold
+// against the bound plus the drain, and the partition against its copy
+task automatic test_ift_hold_busy();
+  int unsigned slices_done;
+  slices_done = 0;
+  ift_keyon();
+  ift_traffic();
+  u_if_sub.latency_min   = IFT_BUSY_MIN;
+  u_if_sub.latency_max   = IFT_BUSY_MAX;
+  wait_cycles(IFT_BUSY_MAX);
+  if_part_resets = 0;
+  if_pin_checks  = 1'b1;
+  ift_port_watch = 1'b1;
+
+  // the drain comes on top of the model's period
+  ift_period += 2 * IFT_BUSY_MAX;
+  ift_enable();
+  for (int unsigned k = 0; k < ift_slices; k++) begin
+    ift_next_end($sformatf("slice %0d", k));
+    slices_done++;
+    ift_check_pass(k, slices_done, 1'b0);
+    ift_check_busy_hold(ift_consumed - 1, k);
+    void'(if_compare_all($sformatf("after slice %0d", k)));
+  end
+  ift_port_watch = 1'b0;
+  expect_eq("partition resets in the session", 64'(if_part_resets), 64'(0));
+  if_pin_checks = 1'b0;
+  $display("RESULT: %0d cycles compared with the reference copy, AXI4 %0d writes %0d reads",
+           if_cmp_cycles, u_if_mgr.writes_done, u_if_mgr.reads_done);
+  ift_traffic_end("after the session");
+  ift_expect_keyon("after the session");
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic run_tests_if(input string name, output bit handled);
@@ -1474,6 +1768,8 @@ task automatic run_tests_if(input string name, output bit handled);
     "if_disable":       test_ift_disable();
     "if_trst":          test_ift_trst();
     "if_stuck":         test_ift_stuck();
+    "if_abort_edges":   test_ift_abort_edges();
+    "if_hold_busy":     test_ift_hold_busy();
     "if_ckpt_fail", "if_final_fail", "if_ded_golden", "if_ded_mask", "if_ded_desc":
     test_ift_fault();
     default:            handled = 1'b0;
