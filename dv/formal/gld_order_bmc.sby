@@ -10,12 +10,15 @@
 # cycle, and a response comes one or two cycles after the grant, or after the
 # previous response with two reads open; both waits are chosen once per run.
 # The consumers take records at any time, and records are checked at the
-# stream outputs. With the shortest waits the whole fetch ends at cycle 85
+# stream outputs. With the shortest waits the whole fetch ends in cycle 84
 # (gld_order_reach); with longer waits only the first 106 cycles are covered.
+#
+# The assertions sit in a clocked block, so each is judged one step after
+# the values it samples. Cycle 105 is judged in step 106, so the depth is 107.
 
 [options]
 mode bmc
-depth 106
+depth 107
 timeout 3600
 
 [engines]

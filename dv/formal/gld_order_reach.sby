@@ -5,11 +5,13 @@
 # The harness and image of gld_order_bmc, with the OTP granting every request
 # at once and answering one cycle after the grant. The cover is the end of
 # the whole fetch, every record of every stream taken, which must be reached
-# within the depth of gld_order_bmc.
+# within the depth of gld_order_bmc. The cover is judged one step after the
+# cycle it samples, as the assertions are, so sby reports the step after
+# the one in which the fetch ends.
 
 [options]
 mode cover
-depth 106
+depth 107
 timeout 3600
 
 [engines]

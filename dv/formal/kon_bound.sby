@@ -1,14 +1,14 @@
 # ============================================================================
-# kon_bound.sby : key-on verdict bound by induction
+# kon_bound.sby : key-on verdict and slice bounds by induction
 # ============================================================================
 
-# The induction closes at depth 2. The base case runs to depth 40 so that a
-# missing forced end, whose grace counter wraps 37 cycles after reset, fails
-# the proof rather than leave it undecided.
+# The first step starts from any state that meets the lemmas. The induction
+# closes at depth 2, and the base case runs to depth 3 so that a fault that
+# breaks a lemma fails the proof at step 2 rather than leave it undecided.
 
 [options]
 mode prove
-depth 40
+depth 3
 
 [engines]
 smtbmc bitwuzla

@@ -1,5 +1,5 @@
 // ============================================================================
-// kon_bound.sv : proof harness for the key-on verdict bound
+// kon_bound.sv : proof harness for the key-on and slice bounds
 // ============================================================================
 
 module kon_bound
@@ -7,7 +7,9 @@ module kon_bound
 #(
     parameter int unsigned EXTRA_CYCLES = 64,
     parameter int unsigned WDOG_LIMIT   = 16,
-    parameter int unsigned HOLD_LIMIT   = 4
+    parameter int unsigned HOLD_LIMIT   = 4,
+    parameter int unsigned SAVE_DEPTH   = 1,
+    parameter bit          REACH        = 1'b0
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -36,7 +38,17 @@ module kon_bound
     input logic              ckpt_fail,
     input logic              golden_en,
     input logic              pwr_gnt,
-    input logic              fence_ack
+    input logic              fence_ack,
+    // in-field
+    input if_cfg_t           if_cfg,
+    input logic              if_clear,
+    input logic              seq_save_started,
+    input logic              seq_save_shift,
+    input logic              seq_slice_done,
+    input logic              seq_suspended,
+    input logic              crc_equal,
+    input logic              first_fail_vld,
+    input logic [CNT16_W-1:0] first_fail_idx
 );
 
   // The age saturates above the largest bound, 2 x WDOG_LIMIT + HOLD_LIMIT +
@@ -46,7 +58,9 @@ module kon_bound
   localparam int unsigned AGE_W = $clog2(2 * WDOG_LIMIT + HOLD_LIMIT + EXTRA_CYCLES + 2);
   localparam int unsigned SPAN_W = AGE_W + 2;
 
-  // cycles the unit waits after an expiry before it forces the end
+  // GRACE_CYCLES of both managers: the key-on manager forces the end this
+  // many cycles after an expiry, and the slice manager leaves an aborted
+  // sequencer behind after as many
   localparam int unsigned GRACE = 32;
 
   // state codes of STATUS.STATE
@@ -64,6 +78,8 @@ module kon_bound
   // ==========================================================================
   // The fence is the stand-in that passes on fence_ack, so its AXI ports
   // are tied.
+  logic       start_shown;
+  logic       if_active;
   logic       run_start;
   logic       busy;
   logic       done;
@@ -73,7 +89,8 @@ module kon_bound
       .AXI_ID_W    (1),
       .AXI_ADDR_W  (4),
       .AXI_DATA_W  (8),
-      .MAX_OUTSTAND(2)
+      .MAX_OUTSTAND(2),
+      .SAVE_DEPTH  (SAVE_DEPTH)
   ) u_kon (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
@@ -121,26 +138,25 @@ module kon_bound
       .o_reason        (),
       .o_state         (state),
       .o_source        (),
-      .o_run_start     (run_start),
+      .o_run_start     (start_shown),
       .o_start_refused (),
-      .i_if_cfg          ('0),
-      .i_if_clear        (1'b0),
+      .i_if_cfg          (if_cfg),
+      .i_if_clear        (if_clear),
       .o_if_status       (),
       .o_if_disable      (),
-      .o_if_active       (),
-      .o_if_mode         (),
+      .o_if_active       (if_active),
       .o_seq_resume      (),
       .o_seq_cut         (),
-      .i_seq_save_started(1'b0),
-      .i_seq_save_shift  (1'b0),
-      .i_seq_slice_done  (1'b0),
-      .i_seq_suspended   (1'b0),
+      .i_seq_save_started(seq_save_started),
+      .i_seq_save_shift  (seq_save_shift),
+      .i_seq_slice_done  (seq_slice_done),
+      .i_seq_suspended   (seq_suspended),
       .o_sav_clear       (),
-      .i_crc_equal       (1'b1),
+      .i_crc_equal       (crc_equal),
       .o_clk_stop        (),
       .o_se_off          (),
-      .i_first_fail_vld  (1'b0),
-      .i_first_fail_idx  ('0),
+      .i_first_fail_vld  (first_fail_vld),
+      .i_first_fail_idx  (first_fail_idx),
       .o_if_pass_rail    (),
       .o_if_fail_rail    (),
       .o_if_toggle       (),
@@ -219,6 +235,9 @@ module kon_bound
       .o_part_rvalid   (),
       .i_part_rready   (1'b0)
   );
+
+  // A session start shows on the same output with the session active.
+  assign run_start = start_shown && !if_active;
 
   // ==========================================================================
   // Previous cycle
@@ -332,58 +351,294 @@ module kon_bound
   assign deadline = start_limit + run_limit + hold + span_t'(GRACE + 4);
 
   // ==========================================================================
+  // Slice age against the slice bounds
+  // ==========================================================================
+  // The slice age is 1 in the first cycle of the drain, one cycle after the
+  // grant is taken, and counts every later cycle except those in which the
+  // fence is held in reset after the decision, because the slice can only
+  // end with the fence out of reset. The limits are the inputs the slice
+  // manager loads: IF_SLICE_LIMIT at the grant and IF_TOKEN_LIMIT at the
+  // slice start. The hold term is the largest part_rst_cycles (0 as 1) in
+  // force from the grant on.
+  localparam int unsigned FORCE_CYCLES = 16 * SAVE_DEPTH + 1024;
+  localparam int unsigned SLICE_AGE_W = $clog2(WDOG_LIMIT + FORCE_CYCLES + GRACE + HOLD_LIMIT + 8);
+  localparam int unsigned SLICE_SPAN_W = SLICE_AGE_W + 2;
+
+  localparam logic [3:0] IF_OFF = 4'd0;
+  localparam logic [3:0] IF_TOKEN = 4'd4;
+  localparam logic [3:0] IF_DRAIN = 4'd5;
+  localparam logic [3:0] IF_STOP = 4'd6;
+  localparam logic [3:0] IF_RUN = 4'd7;
+  localparam logic [3:0] IF_ABORT = 4'd8;
+  localparam logic [3:0] IF_SETTLE = 4'd9;
+  localparam logic [3:0] IF_DECIDE = 4'd10;
+  localparam logic [3:0] IF_RESUME = 4'd11;
+  localparam logic [3:0] IF_PRST = 4'd12;
+  localparam logic [3:0] IF_END = 4'd13;
+
+  typedef logic [SLICE_AGE_W-1:0] slice_age_t;
+  typedef logic [SLICE_SPAN_W-1:0] slice_span_t;
+
+  logic [3:0] slice_state;
+  logic [3:0] slice_state_q;
+  logic       before_decide;
+  logic       after_decide;
+  logic       fence_wait;
+
+  assign slice_state   = u_kon.u_slice.state_r;
+  assign before_decide = slice_state inside {IF_DRAIN, IF_STOP, IF_RUN, IF_ABORT, IF_SETTLE};
+  assign after_decide  = slice_state inside {IF_DECIDE, IF_RESUME, IF_PRST};
+  assign fence_wait    = (slice_state inside {IF_RESUME, IF_PRST}) && !axi_rst_n;
+
+  always @(posedge clk) begin
+    slice_state_q <= slice_state;
+  end
+
+  slice_age_t  slice_age_r;
+  slice_age_t  slice_limit_r;
+  slice_age_t  slice_hold_r;
+  slice_age_t  slice_hold_new;
+  slice_age_t  token_age_r;
+  slice_age_t  token_limit_r;
+  slice_span_t slice_age;
+  slice_span_t decide_limit;
+  slice_span_t end_limit;
+  slice_span_t token_age;
+  slice_span_t token_end;
+
+  assign slice_hold_new = (slice_age_t'(hold_now) > slice_hold_r) ? slice_age_t'(hold_now)
+                                                                  : slice_hold_r;
+
+  assign slice_age    = slice_span_t'(slice_age_r);
+  assign decide_limit = slice_span_t'(slice_limit_r) + slice_span_t'(FORCE_CYCLES + GRACE + 4);
+  assign end_limit    = decide_limit + slice_span_t'(slice_hold_new) + slice_span_t'(1);
+  assign token_age    = slice_span_t'(token_age_r);
+  assign token_end    = slice_span_t'(token_limit_r) + slice_span_t'(1);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slice_age_r   <= '0;
+      slice_limit_r <= '0;
+      slice_hold_r  <= '0;
+      token_age_r   <= '0;
+      token_limit_r <= '0;
+    end else begin
+      if (slice_state == IF_TOKEN) begin
+        slice_age_r   <= slice_age_t'(1);
+        slice_limit_r <= slice_age_t'(if_cfg.slice_limit);
+        slice_hold_r  <= '0;
+        if (token_age_r != '1) begin
+          token_age_r <= token_age_r + slice_age_t'(1);
+        end
+      end else begin
+        if (!fence_wait && (slice_age_r != '1)) begin
+          slice_age_r <= slice_age_r + slice_age_t'(1);
+        end
+        slice_hold_r  <= slice_hold_new;
+        token_age_r   <= slice_age_t'(1);
+        token_limit_r <= slice_age_t'(if_cfg.token_limit);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Latest decision and slice end from the slice manager's state
+  // ==========================================================================
+  // decide_at is the latest age at which the slice manager can be in
+  // DECIDE, whatever the inputs do. The slice watchdog expires slice_wdog
+  // cycles on. A save started by then is cut and ended FORCE_CYCLES later,
+  // and a save that stops showing before that sends the slice to ABORT, so
+  // the worst path adds FORCE_CYCLES, the abort grace and three steps. The
+  // drain and the stop end at the expiry. end_at is the latest age at which
+  // the slice can end (fence open, token released) after its decision.
+  slice_span_t slice_wdog;
+  slice_span_t slice_wait;
+  logic        slice_cut;
+  slice_span_t decide_at;
+  slice_span_t end_at;
+
+  assign slice_wdog = slice_span_t'(u_kon.u_slice.wdog_left_r);
+  assign slice_wait = slice_span_t'(u_kon.u_slice.wait_left_r);
+  assign slice_cut  = u_kon.u_slice.cut_r;
+
+  always_comb begin
+    unique case (slice_state)
+      IF_DRAIN: begin
+        decide_at = (slice_wdog == '0) ? slice_age + slice_span_t'(3)
+                  : slice_age + slice_wdog + slice_span_t'(FORCE_CYCLES + GRACE + 3);
+      end
+      IF_STOP: begin
+        decide_at = (slice_wdog == '0) ? slice_age + slice_span_t'(2)
+                  : slice_age + slice_wdog + slice_span_t'(FORCE_CYCLES + GRACE + 3);
+      end
+      IF_RUN: begin
+        decide_at = slice_cut ? slice_age + slice_wait + slice_span_t'(GRACE + 2)
+                  : slice_age + slice_wdog + slice_span_t'(FORCE_CYCLES + GRACE + 3);
+      end
+      IF_ABORT:  decide_at = slice_age + slice_wait + slice_span_t'(2);
+      IF_SETTLE: decide_at = (slice_wait == '0) ? slice_age + slice_span_t'(1) : slice_age + slice_wait;
+      default:   decide_at = slice_age;
+    endcase
+  end
+
+  always_comb begin
+    unique case (slice_state)
+      IF_DECIDE: end_at = slice_age + slice_span_t'(slice_hold_new) + slice_span_t'(1);
+      IF_PRST:   end_at = slice_age + slice_wait;
+      default:   end_at = slice_age;
+    endcase
+  end
+
+  // ==========================================================================
   // Environment
   // ==========================================================================
   // The watchdog limits are registers that refuse writes while a run is
   // busy, so a value changes only after a cycle without busy or in reset.
-  // Every other input is free.
+  // Every other input is free, the in-field limits and the record included.
   always_comb begin
-    if (init_r) begin
-      assume (!rst_n);
-      assume (!axi_rst_n);
-    end
     assume (start_wdog <= WDOG_W'(WDOG_LIMIT));
     assume (run_wdog <= WDOG_W'(WDOG_LIMIT));
     assume (cfg.part_rst_cycles <= CNT16_W'(HOLD_LIMIT));
-    if (!init_r && busy_q && rst_n_q) begin
+    assume (if_cfg.period <= WDOG_W'(WDOG_LIMIT));
+    assume (if_cfg.token_limit <= WDOG_W'(WDOG_LIMIT));
+    assume (if_cfg.drain_limit <= WDOG_W'(WDOG_LIMIT));
+    assume (if_cfg.slice_limit <= WDOG_W'(WDOG_LIMIT));
+    if (busy_q && rst_n_q) begin
       assume (start_wdog == start_wdog_q);
       assume (run_wdog == run_wdog_q);
     end
   end
 
   // ==========================================================================
-  // Properties
+  // Properties and lemmas
   // ==========================================================================
+  // The first step starts from any state that meets every check below, and
+  // a reset in that step reaches the reset state, so the proof covers every
+  // state reachable from reset. A fault that breaks a lemma therefore fails
+  // the base case within a few steps, even where the broken state lies
+  // thousands of cycles after reset.
+  localparam int unsigned CHECKS = 29;
+
+  logic [CHECKS-1:0] check;
+
+  always_comb begin
+    // key-on verdict within the bound after the start event
+    check[0]  = !(waiting && !done && age >= bound);
+
+    // A run is busy from its start event until its verdict.
+    check[1]  = busy == (waiting && !done);
+    // A busy run is in one of the run states.
+    check[2]  = !busy || (state inside {ST_FENCE, ST_TOKEN, ST_TEST, ST_RELEASE, ST_PRST});
+    // An expiry leaves FENCE and TOKEN in its own cycle.
+    check[3]  = !(busy && (state inside {ST_FENCE, ST_TOKEN}) && fired);
+    // The grace count stops at the forced end.
+    check[4]  = u_kon.grace_r <= GRACE;
+    // The counters and the harness copies hold only limited values.
+    check[5]  = u_kon.wdog_left_r <= WDOG_W'(WDOG_LIMIT);
+    check[6]  = u_kon.hold_r <= CNT16_W'(HOLD_LIMIT);
+    check[7]  = start_wdog_q <= WDOG_W'(WDOG_LIMIT) && run_wdog_q <= WDOG_W'(WDOG_LIMIT);
+    check[8]  = start_limit_r <= age_t'(WDOG_LIMIT) && run_limit_r <= age_t'(WDOG_LIMIT);
+    check[9]  = hold_max_r <= age_t'(HOLD_LIMIT);
+    // The grant loads the run limit held since the start.
+    check[10] = !(waiting && !done && !run_start)
+                || (busy_q && rst_n_q && age_t'(run_wdog_q) == run_limit_r);
+    // No run state can outlast its remaining watchdog, grace and hold.
+    check[11] = !(waiting && !done) || finish <= deadline;
+    // A key-on run finds the slice manager outside a session.
+    check[12] = !busy || (slice_state inside {IF_OFF, IF_END});
+
+    // slice decision (or skip in the drain) within the bound of the grant
+    check[13] = !(before_decide && slice_age >= decide_limit);
+    check[14] = !(slice_state == IF_DECIDE && slice_age > decide_limit);
+    // slice end within the bound of the grant
+    check[15] = !((before_decide || after_decide) && slice_age > end_limit);
+    // grant or skip within IF_TOKEN_LIMIT + 1 cycles of the slice start
+    check[16] = !(slice_state == IF_TOKEN && token_age > token_end);
+    // Once the clocks have stopped, the slice leaves only through DECIDE.
+    check[17] = !(rst_n_q && (slice_state_q inside {IF_STOP, IF_RUN, IF_ABORT, IF_SETTLE}))
+                || (slice_state inside {IF_STOP, IF_RUN, IF_ABORT, IF_SETTLE, IF_DECIDE});
+
+    // Slice lemmas: counters and copies within their limits.
+    check[18] = u_kon.u_slice.wdog_left_r <= WDOG_W'(WDOG_LIMIT);
+    check[19] = slice_limit_r <= slice_age_t'(WDOG_LIMIT)
+                && token_limit_r <= slice_age_t'(WDOG_LIMIT)
+                && slice_hold_r <= slice_age_t'(HOLD_LIMIT);
+    check[20] = !(slice_state == IF_TOKEN) || u_kon.u_slice.wait_left_r <= WDOG_W'(WDOG_LIMIT);
+    check[21] = !(slice_state == IF_RUN && slice_cut)
+                || u_kon.u_slice.wait_left_r <= WDOG_W'(FORCE_CYCLES);
+    check[22] = !(slice_state == IF_ABORT) || u_kon.u_slice.wait_left_r <= WDOG_W'(GRACE);
+    check[23] = !(slice_state == IF_SETTLE) || u_kon.u_slice.wait_left_r <= WDOG_W'(15);
+    check[24] = !(slice_state == IF_PRST) || u_kon.u_slice.wait_left_r <= WDOG_W'(HOLD_LIMIT);
+    // The token wait ends when the wait counter runs out.
+    check[25] = !(slice_state == IF_TOKEN) || token_age + slice_wait <= token_end;
+    // No slice state can outlast its remaining watchdog, forced end,
+    // grace, settle and hold.
+    check[26] = !before_decide || decide_at <= decide_limit;
+    check[27] = !after_decide || end_at <= end_limit;
+    // A cut comes with the watchdog run out and lasts to the slice end.
+    check[28] = !slice_cut || ((slice_state inside {IF_RUN, IF_ABORT, IF_SETTLE, IF_DECIDE,
+                                                   IF_RESUME, IF_PRST}) && slice_wdog == '0);
+  end
+
+  // The reach run starts from reset instead and covers the slice paths.
+  always_comb begin
+    if (init_r) begin
+      if (REACH) begin
+        assume (!rst_n);
+      end else begin
+        assume (check == '1);
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!init_r && rst_n) begin
-      // verdict within the bound after the start event
-      assert (!(waiting && !done && age >= bound));
+      a_verdict_bound :        assert (check[0]);
+      a_busy_run :             assert (check[1]);
+      a_busy_states :          assert (check[2]);
+      a_fired_leaves :         assert (check[3]);
+      a_grace_stops :          assert (check[4]);
+      a_wdog_limited :         assert (check[5]);
+      a_hold_limited :         assert (check[6]);
+      a_copies_limited :       assert (check[7]);
+      a_limits_limited :       assert (check[8]);
+      a_hold_max_limited :     assert (check[9]);
+      a_run_limit_held :       assert (check[10]);
+      a_finish_in_time :       assert (check[11]);
+      a_slice_apart :          assert (check[12]);
+      a_slice_decide :         assert (check[13]);
+      a_slice_decided :        assert (check[14]);
+      a_slice_end :            assert (check[15]);
+      a_slice_token_wait :     assert (check[16]);
+      a_slice_decide_path :    assert (check[17]);
+      a_slice_wdog_limited :   assert (check[18]);
+      a_slice_copies_limited : assert (check[19]);
+      a_token_wait_limited :   assert (check[20]);
+      a_force_limited :        assert (check[21]);
+      a_grace_limited :        assert (check[22]);
+      a_settle_limited :       assert (check[23]);
+      a_prst_limited :         assert (check[24]);
+      a_token_in_time :        assert (check[25]);
+      a_decide_in_time :       assert (check[26]);
+      a_end_in_time :          assert (check[27]);
+      a_cut_held :             assert (check[28]);
+    end
+  end
 
-      // Lemmas for the induction, each a fact of the unit or the harness.
-      // A run is busy from its start event until its verdict.
-      assert (busy == (waiting && !done));
-      // A busy run is in one of the run states.
-      assert (!busy || (state inside {ST_FENCE, ST_TOKEN, ST_TEST, ST_RELEASE, ST_PRST}));
-      // An expiry leaves FENCE and TOKEN in its own cycle.
-      assert (!(busy && (state inside {ST_FENCE, ST_TOKEN}) && fired));
-      // The grace count stops at the forced end.
-      assert (u_kon.grace_r <= GRACE);
-      // The counters and the harness copies hold only limited values.
-      assert (u_kon.wdog_left_r <= WDOG_W'(WDOG_LIMIT));
-      assert (u_kon.hold_r <= CNT16_W'(HOLD_LIMIT));
-      assert (start_wdog_q <= WDOG_W'(WDOG_LIMIT) && run_wdog_q <= WDOG_W'(WDOG_LIMIT));
-      assert (start_limit_r <= age_t'(WDOG_LIMIT) && run_limit_r <= age_t'(WDOG_LIMIT));
-      assert (hold_max_r <= age_t'(HOLD_LIMIT));
-      // The grant loads the run limit held since the start.
-      assert (!(waiting && !done && !run_start)
-              || (busy_q && rst_n_q && age_t'(run_wdog_q) == run_limit_r));
-      // No run state can outlast its remaining watchdog, grace and hold.
-      assert (!(waiting && !done) || finish <= deadline);
-      // In-field testing stays off, so the slice manager stays at rest.
-      assert (u_kon.u_slice.state_r == 4'd0);
-      assert (!u_kon.if_part_hold && !u_kon.if_part_rst && !u_kon.if_pwr_req);
-      assert (!u_kon.if_test_mode && !u_kon.o_clk_stop && !u_kon.o_se_off);
-      assert (!u_kon.if_run_start && !u_kon.if_seq_start && !u_kon.o_seq_resume);
+  // ==========================================================================
+  // Slice paths reached from reset
+  // ==========================================================================
+  localparam logic [3:0] IF_WAIT = 4'd3;
+
+  always @(posedge clk) begin
+    if (REACH && !init_r && rst_n) begin
+      c_skip_drain :     cover (slice_state == IF_WAIT && slice_state_q == IF_DRAIN);
+      c_verdict_missed : cover (done && u_kon.u_slice.misses_r != '0);
+      c_cut_decide :     cover (slice_state == IF_DECIDE && slice_cut);
+      c_abort_settle :   cover (slice_state == IF_SETTLE && slice_state_q == IF_ABORT);
+      c_cut_prst :       cover (slice_state == IF_PRST && slice_cut);
+      c_resume_end :     cover (slice_state == IF_WAIT && slice_state_q == IF_RESUME);
+      c_verdict_slice :  cover (done && u_kon.u_slice.slices_r != '0);
     end
   end
 

@@ -2,10 +2,10 @@
 // kon_bound_fence.sv : free-acknowledge fence for the key-on proof
 // ============================================================================
 
-// The key-on manager reads only the acknowledge of its fence. The stand-in
-// takes it from a free input of the proof harness, so it can take any value
-// in any cycle. That covers every fence, one that never drains or
-// acknowledges without a close included.
+// The key-on and slice managers read only the acknowledge of the fence.
+// The stand-in takes it from a free input of the proof harness, so it can
+// take any value in any cycle. That covers every fence, one that never
+// drains or acknowledges without a close included.
 module nsn_fence #(
     parameter int unsigned AXI_ID_W     = 4,
     parameter int unsigned AXI_ADDR_W   = 32,

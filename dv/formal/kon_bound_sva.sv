@@ -1,5 +1,5 @@
 // ============================================================================
-// kon_bound_sva.sv : key-on verdict bound as concurrent assertions
+// kon_bound_sva.sv : key-on and slice bounds as concurrent assertions
 // ============================================================================
 
 module kon_bound_sva
@@ -8,10 +8,12 @@ module kon_bound_sva
     parameter int unsigned EXTRA_CYCLES = 64,
     parameter int unsigned WDOG_LIMIT   = 200,
     parameter int unsigned HOLD_LIMIT   = 8,
+    parameter int unsigned IF_LIMIT     = 400,
     parameter int unsigned SAVE_DEPTH   = 1024
 ) (
     input logic               i_clk,
     input logic               i_rst_n,
+    input logic               i_axi_rst_n,
     input cfg_t               i_cfg,
     input logic [ WDOG_W-1:0] i_start_wdog,
     input logic [ WDOG_W-1:0] i_run_wdog,
@@ -27,7 +29,11 @@ module kon_bound_sva
     input if_cfg_t            i_if_cfg,
     input logic               i_pwr_gnt,
     input logic               if_pwr_req,
-    input logic               if_part_hold
+    input logic               if_part_hold,
+    input logic [        3:0] slice_state_r,
+    input logic [ WDOG_W-1:0] slice_wdog_r,
+    input logic [ WDOG_W-1:0] slice_wait_r,
+    input logic               slice_cut_r
 );
 
   // The simulator needs no narrow sums, so the age is as wide as the sum
@@ -142,6 +148,10 @@ module kon_bound_sva
   m_limits_still :
   assume property (armed_r && o_busy |=> $stable({i_start_wdog, i_run_wdog}));
 
+  m_if_limits_range :
+  assume property (armed_r |-> i_if_cfg.token_limit <= IF_LIMIT && i_if_cfg.drain_limit <= IF_LIMIT
+                               && i_if_cfg.slice_limit <= IF_LIMIT);
+
   // ==========================================================================
   // Properties
   // ==========================================================================
@@ -231,26 +241,186 @@ module kon_bound_sva
   assert property (slice_armed_r && if_part_hold && granted_r |->
     gnt_age_r <= slice_limit_r + span_t'(SLICE_FORCE) + exit_limit_r + span_t'(SLICE_EXTRA));
 
+  // ==========================================================================
+  // Slice decision and end from the grant
+  // ==========================================================================
+  // The slice age is 1 in the first drain cycle and does not count cycles
+  // in which the fence is held in reset after the decision. The decision
+  // (or a skip in the drain) comes within IF_SLICE_LIMIT + FORCE_CYCLES +
+  // GRACE + 4 cycles of the grant, and the slice ends part_rst_cycles (0 as
+  // 1) + 1 cycles after that at the latest.
+  localparam logic [3:0] IF_OFF = 4'd0;
+  localparam logic [3:0] IF_TOKEN = 4'd4;
+  localparam logic [3:0] IF_DRAIN = 4'd5;
+  localparam logic [3:0] IF_STOP = 4'd6;
+  localparam logic [3:0] IF_RUN = 4'd7;
+  localparam logic [3:0] IF_ABORT = 4'd8;
+  localparam logic [3:0] IF_SETTLE = 4'd9;
+  localparam logic [3:0] IF_DECIDE = 4'd10;
+  localparam logic [3:0] IF_RESUME = 4'd11;
+  localparam logic [3:0] IF_PRST = 4'd12;
+  localparam logic [3:0] IF_END = 4'd13;
+
+  logic  before_decide;
+  logic  after_decide;
+  logic  fence_wait;
+  span_t slice_age_r;
+  span_t grant_limit_r;
+  span_t slice_hold_r;
+  span_t slice_hold_new;
+  span_t token_age_r;
+  span_t token_wait_limit_r;
+  span_t hold_term;
+  span_t decide_limit;
+  span_t end_limit;
+  span_t token_end;
+  span_t slice_wdog;
+  span_t slice_wait;
+  span_t decide_at;
+  span_t end_at;
+
+  assign before_decide  = slice_state_r inside {IF_DRAIN, IF_STOP, IF_RUN, IF_ABORT, IF_SETTLE};
+  assign after_decide   = slice_state_r inside {IF_DECIDE, IF_RESUME, IF_PRST};
+  assign fence_wait     = (slice_state_r inside {IF_RESUME, IF_PRST}) && !i_axi_rst_n;
+  assign hold_term      = (i_cfg.part_rst_cycles == '0) ? span_t'(1) : span_t'(i_cfg.part_rst_cycles);
+  assign slice_hold_new = (hold_term > slice_hold_r) ? hold_term : slice_hold_r;
+  assign decide_limit   = grant_limit_r + span_t'(SLICE_FORCE + GRACE + 4);
+  assign end_limit      = decide_limit + slice_hold_new + span_t'(1);
+  assign token_end      = token_wait_limit_r + span_t'(1);
+  assign slice_wdog     = span_t'(slice_wdog_r);
+  assign slice_wait     = span_t'(slice_wait_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slice_age_r   <= '0;
+      grant_limit_r <= '0;
+      slice_hold_r  <= '0;
+      token_age_r   <= '0;
+      token_wait_limit_r <= '0;
+    end else if (slice_state_r == IF_TOKEN) begin
+      slice_age_r   <= span_t'(1);
+      grant_limit_r <= span_t'(i_if_cfg.slice_limit);
+      slice_hold_r  <= '0;
+      token_age_r   <= token_age_r + span_t'(1);
+    end else begin
+      if (!fence_wait) begin
+        slice_age_r <= slice_age_r + span_t'(1);
+      end
+      slice_hold_r  <= slice_hold_new;
+      token_age_r   <= span_t'(1);
+      token_wait_limit_r <= span_t'(i_if_cfg.token_limit);
+    end
+  end
+
+  always_comb begin
+    unique case (slice_state_r)
+      IF_DRAIN: begin
+        decide_at = (slice_wdog == '0) ? slice_age_r + span_t'(3)
+                  : slice_age_r + slice_wdog + span_t'(SLICE_FORCE + GRACE + 3);
+      end
+      IF_STOP: begin
+        decide_at = (slice_wdog == '0) ? slice_age_r + span_t'(2)
+                  : slice_age_r + slice_wdog + span_t'(SLICE_FORCE + GRACE + 3);
+      end
+      IF_RUN: begin
+        decide_at = slice_cut_r ? slice_age_r + slice_wait + span_t'(GRACE + 2)
+                  : slice_age_r + slice_wdog + span_t'(SLICE_FORCE + GRACE + 3);
+      end
+      IF_ABORT:  decide_at = slice_age_r + slice_wait + span_t'(2);
+      IF_SETTLE: decide_at = (slice_wait == '0) ? slice_age_r + span_t'(1) : slice_age_r + slice_wait;
+      default:   decide_at = slice_age_r;
+    endcase
+  end
+
+  always_comb begin
+    unique case (slice_state_r)
+      IF_DECIDE: end_at = slice_age_r + slice_hold_new + span_t'(1);
+      IF_PRST:   end_at = slice_age_r + slice_wait;
+      default:   end_at = slice_age_r;
+    endcase
+  end
+
+  a_slice_apart :
+  assert property (armed_r && o_busy |-> slice_state_r inside {IF_OFF, IF_END});
+
+  a_slice_decide :
+  assert property (armed_r && before_decide |-> slice_age_r < decide_limit);
+
+  a_slice_decided :
+  assert property (armed_r && (slice_state_r == IF_DECIDE) |-> slice_age_r <= decide_limit);
+
+  a_slice_end :
+  assert property (armed_r && (before_decide || after_decide) |-> slice_age_r <= end_limit);
+
+  a_slice_token_bound :
+  assert property (armed_r && (slice_state_r == IF_TOKEN) |-> token_age_r <= token_end);
+
+  a_slice_decide_path :
+  assert property (armed_r && (slice_state_r inside {IF_STOP, IF_RUN, IF_ABORT, IF_SETTLE}) |=>
+    slice_state_r inside {IF_STOP, IF_RUN, IF_ABORT, IF_SETTLE, IF_DECIDE});
+
+  // lemmas of the proof
+  a_slice_wdog_limited :
+  assert property (armed_r |-> slice_wdog_r <= IF_LIMIT);
+
+  a_slice_copies_limited :
+  assert property (armed_r |-> grant_limit_r <= IF_LIMIT && token_wait_limit_r <= IF_LIMIT
+                               && slice_hold_r <= HOLD_LIMIT);
+
+  a_token_wait_limited :
+  assert property (armed_r && (slice_state_r == IF_TOKEN) |-> slice_wait_r <= IF_LIMIT);
+
+  a_force_limited :
+  assert property (armed_r && (slice_state_r == IF_RUN) && slice_cut_r |-> slice_wait_r <= SLICE_FORCE);
+
+  a_grace_limited :
+  assert property (armed_r && (slice_state_r == IF_ABORT) |-> slice_wait_r <= GRACE);
+
+  a_settle_limited :
+  assert property (armed_r && (slice_state_r == IF_SETTLE) |-> slice_wait_r <= 15);
+
+  a_prst_limited :
+  assert property (armed_r && (slice_state_r == IF_PRST) |-> slice_wait_r <= HOLD_LIMIT);
+
+  a_token_in_time :
+  assert property (armed_r && (slice_state_r == IF_TOKEN) |-> token_age_r + slice_wait <= token_end);
+
+  a_decide_in_time :
+  assert property (armed_r && before_decide |-> decide_at <= decide_limit);
+
+  a_end_in_time :
+  assert property (armed_r && after_decide |-> end_at <= end_limit);
+
+  a_cut_held :
+  assert property (armed_r && slice_cut_r |->
+    (slice_state_r inside {IF_RUN, IF_ABORT, IF_SETTLE, IF_DECIDE, IF_RESUME, IF_PRST})
+    && (slice_wdog_r == '0));
+
 endmodule
 
 bind nsn_kon kon_bound_sva #(
-    .SAVE_DEPTH(SAVE_DEPTH)
+    .SAVE_DEPTH   (SAVE_DEPTH)
 ) u_kon_bound_sva (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_cfg       (i_cfg),
-    .i_start_wdog(i_start_wdog),
-    .i_run_wdog  (i_run_wdog),
-    .o_run_start (run_start_r),
-    .o_busy      (o_busy),
-    .o_done      (o_done),
-    .state_r     (state_r),
-    .wdog_left_r (wdog_left_r),
-    .wdog_fired_r(wdog_fired_r),
-    .grace_r     (grace_r),
-    .hold_r      (hold_r),
-    .i_if_cfg    (i_if_cfg),
-    .i_pwr_gnt   (i_pwr_gnt),
-    .if_pwr_req  (if_pwr_req),
-    .if_part_hold(if_part_hold)
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_axi_rst_n  (i_axi_rst_n),
+    .i_cfg        (i_cfg),
+    .i_start_wdog (i_start_wdog),
+    .i_run_wdog   (i_run_wdog),
+    .o_run_start  (run_start_r),
+    .o_busy       (o_busy),
+    .o_done       (o_done),
+    .state_r      (state_r),
+    .wdog_left_r  (wdog_left_r),
+    .wdog_fired_r (wdog_fired_r),
+    .grace_r      (grace_r),
+    .hold_r       (hold_r),
+    .i_if_cfg     (i_if_cfg),
+    .i_pwr_gnt    (i_pwr_gnt),
+    .if_pwr_req   (if_pwr_req),
+    .if_part_hold (if_part_hold),
+    .slice_state_r(u_slice.state_r),
+    .slice_wdog_r (u_slice.wdog_left_r),
+    .slice_wait_r (u_slice.wait_left_r),
+    .slice_cut_r  (u_slice.cut_r)
 );

@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_kon_bound_sva.sv : random environments for the verdict bound
+// tb_kon_bound_sva.sv : random environments for the key-on and slice bounds
 // ============================================================================
 
 module tb_kon_bound_sva;
@@ -9,9 +9,14 @@ module tb_kon_bound_sva;
   localparam int unsigned MAX_CYCLES = 1_200_000;
   localparam int unsigned RUN_TIMEOUT = 2_000;
   localparam int unsigned SAVE_DEPTH = 16;
-  localparam int unsigned IF_RUNS = 60;
+  localparam int unsigned IF_RUNS = 240;
   localparam int unsigned IF_RUN_CYCLES = 3_000;
   localparam int unsigned IF_END_TIMEOUT = 8_000;
+
+  // slice manager states
+  localparam logic [3:0] IF_RUN = 4'd7;
+  localparam logic [3:0] IF_ABORT = 4'd8;
+  localparam logic [3:0] IF_DECIDE = 4'd10;
 
   logic              clk = 1'b0;
   logic              rst_n;
@@ -53,7 +58,6 @@ module tb_kon_bound_sva;
   if_cfg_t           if_cfg_in;
   logic              if_disable;
   logic              if_active;
-  logic              if_mode;
   logic              seq_resume;
   logic              seq_cut;
   logic              save_started;
@@ -71,6 +75,7 @@ module tb_kon_bound_sva;
     if_cfg_in.enable = if_enable;
   end
   logic              part_awready;
+  logic              ic_awvalid;
   logic              ic_awready;
 
   always #5 clk = !clk;
@@ -140,7 +145,6 @@ module tb_kon_bound_sva;
       .o_if_status       (),
       .o_if_disable      (if_disable),
       .o_if_active       (if_active),
-      .o_if_mode         (if_mode),
       .o_seq_resume      (seq_resume),
       .o_seq_cut         (seq_cut),
       .i_seq_save_started(save_started),
@@ -176,7 +180,7 @@ module tb_kon_bound_sva;
       .o_ic_awcache    (),
       .o_ic_awprot     (),
       .o_ic_awqos      (),
-      .o_ic_awvalid    (),
+      .o_ic_awvalid    (ic_awvalid),
       .i_ic_awready    (ic_awready),
       .i_part_wdata    (8'd0),
       .i_part_wstrb    (1'b1),
@@ -247,6 +251,7 @@ module tb_kon_bound_sva;
   logic        ifs_run_r;
   logic        ifs_abort_r;
   logic        aw_stuck;
+  logic        abort_deaf;
   logic        seq_running_r;
   int unsigned cycles = 0;
   int unsigned verdicts = 0;
@@ -254,6 +259,9 @@ module tb_kon_bound_sva;
   int unsigned if_slices = 0;
   int unsigned if_holds = 0;
   int unsigned if_cuts = 0;
+  int unsigned if_decisions = 0;
+  int unsigned if_forced = 0;
+  int unsigned if_graced = 0;
   logic        if_toggle;
   logic        toggle_q;
   logic        hold_q;
@@ -279,6 +287,17 @@ module tb_kon_bound_sva;
     if (seq_cut && !cut_q) begin
       if_cuts <= if_cuts + 1;
     end
+    if (rst_n && (u_kon.u_slice.state_r == IF_DECIDE)) begin
+      if_decisions <= if_decisions + 1;
+    end
+    if (rst_n && (u_kon.u_slice.state_r == IF_RUN) && u_kon.u_slice.cut_r
+        && (u_kon.u_slice.wait_left_r == '0) && !slice_done) begin
+      if_forced <= if_forced + 1;
+    end
+    if (rst_n && (u_kon.u_slice.state_r == IF_ABORT) && (u_kon.u_slice.wait_left_r == '0)
+        && !ifs_done) begin
+      if_graced <= if_graced + 1;
+    end
     if (done && !done_q) begin
       verdicts <= verdicts + 1;
     end
@@ -299,7 +318,8 @@ module tb_kon_bound_sva;
   end
 
   // In-field sequencer: the save starts at random unless an abort is seen
-  // in the same cycle, then the slice ends at random, or never.
+  // in the same cycle, then the slice ends at random, or never. A deaf
+  // sequencer never answers an abort.
   always_ff @(posedge clk) begin
     if (!rst_n || run_start) begin
       ifs_run_r    <= 1'b0;
@@ -311,7 +331,7 @@ module tb_kon_bound_sva;
     end else begin
       ifs_done   <= 1'b0;
       slice_done <= 1'b0;
-      if (if_mode && (seq_start || seq_resume)) begin
+      if (if_active && (seq_start || seq_resume)) begin
         ifs_run_r    <= 1'b1;
         ifs_abort_r  <= 1'b0;
         save_started <= 1'b0;
@@ -319,7 +339,7 @@ module tb_kon_bound_sva;
       end else if (ifs_run_r) begin
         if (ifs_abort_r || (seq_abort && !save_started)) begin
           ifs_abort_r <= 1'b1;
-          if (chance(30)) begin
+          if (!abort_deaf && chance(30)) begin
             ifs_run_r <= 1'b0;
             ifs_done  <= 1'b1;
           end
@@ -392,7 +412,8 @@ module tb_kon_bound_sva;
     desc_rate     = ($urandom_range(0, 4) == 0) ? 0 : $urandom_range(5, 50);
     abort_rate    = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 3) : 0;
     aw_stuck      = ($urandom_range(0, 4) == 0);
-    save_rate     = $urandom_range(1, 40);
+    abort_deaf    = ($urandom_range(0, 3) == 0);
+    save_rate     = ($urandom_range(0, 5) == 0) ? 0 : $urandom_range(1, 40);
     slice_rate    = ($urandom_range(0, 5) == 0) ? 0 : $urandom_range(1, 10);
     final_rate    = $urandom_range(0, 30);
   endtask
@@ -519,7 +540,7 @@ module tb_kon_bound_sva;
       while (if_enable && waited < IF_RUN_CYCLES) begin
         step(1);
         waited++;
-        if ($urandom_range(0, 499) == 0) begin
+        if (if_enable && $urandom_range(0, 499) == 0) begin
           reg_start = 1'b1;
           step(1);
           reg_start = 1'b0;
@@ -534,13 +555,17 @@ module tb_kon_bound_sva;
           step(2);
           rst_n = 1'b1;
         end
-        if (aw_stuck && $urandom_range(0, 299) == 0) begin
+        // The write is given up only while it is not presented to the
+        // interconnect, because a presented VALID must be held.
+        if (aw_stuck && !ic_awvalid && $urandom_range(0, 299) == 0) begin
           part_awvalid = 1'b0;
         end
       end
       if_enable = 1'b0;
       waited    = 0;
-      while ((if_active || u_kon.if_part_hold) && waited < IF_END_TIMEOUT) begin
+      // A start that meets the end of the session in the same cycle is
+      // taken as a key-on run, which must end as well.
+      while ((if_active || u_kon.if_part_hold || busy) && waited < IF_END_TIMEOUT) begin
         step(1);
         waited++;
       end
@@ -561,8 +586,12 @@ module tb_kon_bound_sva;
     step(4);
     $display("runs %0d, verdicts %0d, in-field runs %0d, slices %0d of %0d started, %0d cut, cycles %0d",
              RUNS, verdicts, if_runs, if_slices, if_holds, if_cuts, cycles);
+    $display("slice decisions %0d, forced ends %0d, abort grace ends %0d",
+             if_decisions, if_forced, if_graced);
     if (verdicts < RUNS * 9 / 10 || if_runs != IF_RUNS) begin
       $error("FAIL: too few verdicts");
+    end else if (if_decisions < 100 || if_forced == 0 || if_graced == 0) begin
+      $error("FAIL: too few slice decisions, forced ends or abort grace ends");
     end else begin
       $display("PASS");
     end

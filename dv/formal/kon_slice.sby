@@ -1,0 +1,24 @@
+# ============================================================================
+# kon_slice.sby : slice paths of the kon_bound harness from reset
+# ============================================================================
+
+# The last cover is reached at step 17. yices covers them in seconds where
+# bitwuzla takes minutes.
+
+[options]
+mode cover
+depth 24
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -G REACH=1 --top kon_bound nsn_pkg.sv kon_bound_fence.sv nsn_kon_slice.sv nsn_kon.sv kon_bound.sv
+prep -top kon_bound
+
+[files]
+../../rtl/nsn_pkg.sv
+../../rtl/nsn_kon_slice.sv
+../../rtl/nsn_kon.sv
+kon_bound_fence.sv
+kon_bound.sv
