@@ -74,6 +74,7 @@ module tb_six;
   localparam int unsigned IF_SAVE_DIV = 8;
   localparam int unsigned IF_WORKLOAD_CYCLES = 400;
   localparam int unsigned IF_PRINTS = 6;
+  localparam int unsigned PART_SETTLE_CYCLES = 64;
 
   typedef enum int {
     OUT_PASS,
@@ -468,8 +469,49 @@ module tb_six;
         .i_part_rready  (1'b1)
     );
 
+    // Partition clock
+    // The clocks of an idle partition are held at its CUT, because no check
+    // reads its state and clocking six netlists took most of the run time.
+    // They run in test mode and for PART_SETTLE_CYCLES after each change of
+    // test mode or partition reset, so that the reset and the resume still
+    // reach the partition. With the workload on they also run while the
+    // block holds its grant and for IF_WORKLOAD_CYCLES after the workload
+    // starts and after each release, so every save finds state that the
+    // workload changed. The gate moves in the middle of the low phase, where
+    // every domain clock is low.
+    logic [NUM_DOMAINS-1:0] part_clk;
+    logic                   part_clk_on = 1'b1;
+    logic                   test_mode_last = 1'b0;
+    logic                   part_rst_last = 1'b0;
+    logic                   wl_on_last = 1'b0;
+    logic                   req_last = 1'b0;
+    int unsigned            settle = PART_SETTLE_CYCLES;
+    int unsigned            wl_left = 0;
+
+    always @(negedge clk) begin
+      #(CLK_HALF_PS / 2);
+      if (test_mode[k] !== test_mode_last || part_rst_n !== part_rst_last) begin
+        settle = PART_SETTLE_CYCLES;
+      end else if (settle != 0) begin
+        settle--;
+      end
+      if (wl_on[k] && (!wl_on_last || (req_last === 1'b1 && blk_req[k] !== 1'b1))) begin
+        wl_left = IF_WORKLOAD_CYCLES;
+      end else if (wl_left != 0) begin
+        wl_left--;
+      end
+      test_mode_last = test_mode[k];
+      part_rst_last  = part_rst_n;
+      wl_on_last     = wl_on[k];
+      req_last       = blk_req[k];
+      part_clk_on    = test_mode[k] !== 1'b0 || settle != 0 || wl_left != 0 ||
+          (wl_on[k] && blk_gnt[k] !== 1'b0);
+    end
+
+    assign part_clk = cut_clk & {NUM_DOMAINS{part_clk_on}};
+
     nsn_cut u_cut (
-        .i_clk      (cut_clk),
+        .i_clk      (part_clk),
         .i_se       (scan_en),
         .i_si       (chain_si),
         .o_so       (chain_so),

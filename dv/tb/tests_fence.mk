@@ -26,8 +26,11 @@ $(TB_OUT)/tb_files.f: $(TB_DIR)/tests_fence.mk
 #   make -f dv/tb/tb.mk six TB_SIM=team
 #   make -f dv/tb/tb.mk six-gnt_low TB_SIM=team
 SIX_CASE     := keyon_n2
-SIX_TESTS    := six_share six_ratio_old six_ratio_new six_gnt_low six_req_high six_req_pwrup \
-                six_if_keyon six_if_queue
+
+# The first scenario runs alone while the simulator fills its cache, so it
+# is the shortest. The two in-field scenarios take longest and start next.
+SIX_TESTS    := six_ratio_old six_if_keyon six_if_queue six_share six_ratio_new six_gnt_low \
+                six_req_high six_req_pwrup
 SIX_RTL_SRCS := $(shell sed -e 's/\#.*//' $(TB_RTL_F))
 SIX_ARB_SRCS := $(filter-out $(SIX_RTL_SRCS),$(shell sed -e 's/\#.*//' rtl/nsn_pwr_arb.f))
 SIX_SRCS     := $(addprefix $(TB_DIR)/,tb_pkg.sv tb_apb_bfm.sv tb_otp_bfm.sv tb_workload.sv tb_six.sv)
@@ -73,7 +76,7 @@ endif
 $(patsubst six_%,six-%,$(SIX_TESTS)): six-%:
 	@$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk six-test TEST=six_$*
 
-# Every scenario, one after the other, after one build of the image
+# Every scenario, TB_JOBS at a time, after one build of the image
 six: $(SIX_EXPECTED) $(SIX_IMAGE)
 	$(call tb_suite,$(SIX_TESTS),six-test,,$(TB_SIM))
 
