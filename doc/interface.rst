@@ -1315,9 +1315,13 @@ Clocks stopped, test mode low                4          5
 Test mode high, before the first save edge   37         38
 ============================================ ========== ==========
 
-After the clocks have stopped, they resume before o_pwr_req falls and the
-partition is not reset. The last bound includes the 32 cycles after which
-a sequencer that has not reported the abort is left behind.
+After the clocks have stopped, the partition is not reset, and its first
+functional edge comes one i_clk edge after the edge at which o_pwr_req
+falls, as at the end of a passing slice. The token covers shift power
+only, so its release one edge ahead of the first functional edge is
+harmless. The last bound includes the
+32 cycles after which a sequencer that has not reported the abort is left
+behind.
 
 Seed, golden and mask records are read from the OTP ahead of their
 patterns, as far as the stream FIFOs allow, so a record can be read during

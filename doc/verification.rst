@@ -156,6 +156,33 @@ if_trst                 TRST* and Test-Logic-Reset in a slice, IDCODE read
 if_stuck                a scan input held at 0 for one slice: the model's
                         failing checkpoint, partition reset before the
                         clocks resume
+if_abort_edges          abort at save edge 32 of 32, then CTRL.ABORT and
+                        i_sm_abort placed to reach the in-field sequence
+                        at the first save edge, which runs the slice with
+                        the partition equal to its reference copy, and one
+                        edge earlier, which skips it within the latency
+                        bound with the partition undisturbed
+if_abort_phases         abort latency of every phase before the first save
+                        edge, for CTRL.ABORT and i_sm_abort, each in its
+                        own enable, and the slice watchdog before the
+                        first save edge: o_pwr_req, the rails, ACTIVE and
+                        ENABLE, clocks resumed without a partition reset,
+                        no miss and no fail counted
+if_abort_resume         CTRL.ABORT and i_sm_abort with test mode high
+                        before the first save edge: the first functional
+                        edge comes one edge after o_pwr_req falls
+if_abort_result         the run-result registers between slices and from
+                        the edge after the session wrap, a passing slice
+                        aborted in its save (LAST_REASON ABORT, FAIL
+                        clear), and a slice aborted in its save that fails
+                        its restore CRC (LAST_REASON CRC, FAIL set)
+if_ded_ahead            double-bit error in the golden of the final slice,
+                        which fails the first slice decided after the
+                        golden is read at the OTP port
+if_hold_busy            hold time with the workload's bursts outstanding at
+                        every grant at N = 4, S = 2 and two intervals a
+                        slice, over one session, state and memory
+                        against the reference copy after every slice
 ======================= =====================================================
 
 Every in-field test first runs a passing key-on run of its case, after an
@@ -174,15 +201,93 @@ the specification, whose drain term is the part up to the last functional
 edge. The model writes the slices, their bounds and the expected outcome
 into ``infield.hex`` beside ``otp.hex`` and ``expected.hex``.
 
+With bursts outstanding, READY towards the partition does not mark the
+close request or the opening. if_hold_busy therefore takes the hold from
+the rise of i_pwr_gnt, which comes before the close request, to the fall of
+o_pwr_req, which comes after the fence opens, and the drain from the same
+grant to the last response handshake at the interconnect side. Both begin
+at the grant, so the test compares the time from the last response to the
+token release with the bound without its drain term, which is stricter
+than the hold of the specification. The subordinate answers after 200 to
+400 cycles. Every grant must find requests open at the subordinate, and
+none may be open when test mode rises.
+
+The abort tests place every abort by the edge at which it reaches the
+in-field sequence: one edge after the edge that completes the APB write of
+CTRL.ABORT, and two edges after the first edge that samples i_sm_abort
+high. if_abort_edges takes the first save edge from its first attempt,
+because with the port idle it follows the grant by a fixed time. An abort
+that reaches the sequence at the first save edge must run the slice to its
+checkpoint and pass, and one that reaches it one edge earlier must skip
+the slice.
+
+if_abort_phases takes the edges of the token request, the grant, the
+fence close request, the test-mode rise and the first save edge from a
+passing reference slice, counted from the edge that completes the enable
+write. Each later abort starts its own enable and is placed by the same
+count, and every event before its reach edge must fall on the reference's
+edge. The phases are told from the pins as listed below.
+
+=========================== ==================================================
+Phase                       Reach edges
+=========================== ==================================================
+Descriptor fetch            midway through the descriptor reads at the OTP
+                            port
+Descriptor check            the edge after the last descriptor read
+Wait for the period         20 edges after a passing slice has ended
+Token wait                  100 edges after the token request, with the
+                            grant held back
+Drain, no acknowledge       40 edges after the close request, with bursts
+                            outstanding at the interconnect
+Drain                       from the edge after the close request to the
+                            edge before test mode rises
+Clocks stopped, test mode   the edge at which test mode rises
+low
+Test mode high              the edge after test mode rises, and one edge
+                            ahead of the first save edge (if_abort_edges)
+=========================== ==================================================
+
+The fence acknowledge is not seen at the pins, so every drain edge with the
+port idle is held to the bound of an acknowledge in that cycle, and the
+bound without an acknowledge is checked with bursts outstanding. The
+descriptor check is held to its own bound, which is the larger of the two
+that can apply at the edge after the last descriptor read. After edge
+start + B, where B is the bound, o_pwr_req must be low and the in-field
+rails at rest. An IF_STATUS read whose setup phase is sampled at edge
+start + B + 1 must show ACTIVE clear, and an IF_CTRL read sampled at
+start + B + 2 must show ENABLE clear. Only one of the two reads can be that
+early, so the CTRL.ABORT cases read IF_STATUS first and the i_sm_abort cases
+read IF_CTRL first. These tests print the edges at which the clocks stop
+and resume and o_pwr_req falls, and if_abort_resume alone requires the
+first functional edge to come one edge after the fall of o_pwr_req.
+
+if_abort_result reads MISR, FIRST_FAIL, CKPT_COUNT, PAT_DONE and STATUS
+right after the final slice's o_if_toggle change, with the first read's
+setup phase sampled at the second edge after the change. if_ded_ahead
+watches the OTP port for the read of the flipped golden and takes the
+test-mode fall of each slice as its decision. A read within 8 edges of a
+decision cannot be placed and fails the test.
+
 The six-instance testbench ``tb_six`` runs six blocks on one token
 arbiter, each with its own fixture CUT, OTP and APB models, on the
 keyon_n2 case. A full key-on run is too long for six runs in a row, so
 START_WDOG and RUN_WDOG are written over APB and the arbiter's GRANT_LIMIT
 is set with the ratio of the reset values to the run length: the model's
 5,311 sequencer cycles of keyon_n2 against 8,787,457 for the key-on run.
-The release time is taken at its floor of 64 cycles. ``make six`` runs the
-scenarios below one after the other and ``make six-<name>`` runs one, with
-``<name>`` the part after ``six_``.
+The release time is taken at its floor of 64 cycles. ``make six`` compiles
+the testbench once with the shortest scenario, then runs the others
+TB_JOBS at a time, the two in-field scenarios first. ``make six-<name>``
+runs one, with ``<name>`` the part after ``six_``.
+
+The clocks of a block reach its CUT in test mode and for 64 cycles after
+each change of test mode or partition reset, so that the reset and the
+resume still reach the partition. An in-field block's CUT is also clocked
+while the block holds the token, and for 400 cycles after its workload
+starts and after each release, so that every save takes state the
+workload has changed. At other times the clocks are held at the CUT,
+because no check reads an idle partition and clocking six netlists on
+every cycle took most of the run time. The checks on the clock outputs of
+the blocks see every pulse.
 
 =============== =============================================================
 Scenario        Checks
@@ -379,6 +484,12 @@ cg_jtag_in_system.
 The synthesized netlist has not been simulated, and layout, hold timing and
 equivalence checks have not been run.
 
-The abort from the first save edge is tested at edge 20 of 32,
-because the fixture's chains hold 32 cells and a longer shift length
-would break the rule that every chain holds exactly L cells.
+The aborts from the first save edge are tested at edges 1, 20 and 32 of
+32, because the fixture's chains hold 32 cells and a longer shift length
+would break the rule that every chain holds exactly L cells. With AXI4
+traffic the hold time is measured in one configuration (if_hold_busy).
+
+In if_ded_ahead the golden of the final slice is read before slice 0 is
+decided, so the test sees slice 0 fail. A read during a later slice would
+need more checkpoints than the golden FIFO holds, and the specification
+gives neither that depth nor the edge of a slice's decision.

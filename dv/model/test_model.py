@@ -1366,7 +1366,7 @@ def test_stuck_input_changes_its_slice_only(taps):
 
 
 IF_CASES = ["if_n2", "if_n4", "if_n8", "if_base", "if_ckpt_fail", "if_final_fail",
-            "if_ded_golden", "if_ded_mask", "if_ded_desc", "if_stuck"]
+            "if_ded_golden", "if_ded_mask", "if_ded_desc", "if_stuck", "if_ded_ahead"]
 
 
 def read_infield(path):
@@ -1421,4 +1421,10 @@ def test_infield_case_files(taps, name, tmp_path):
     elif fault["word"].startswith("desc"):
         assert (kind, reason) == (2, nm.REASON_CODE["DESC_DED"])
     else:
-        assert (kind, index, reason) == (1, 0, nm.REASON_CODE["STREAM_DED"])
+        # the end line names the slice that uses the record
+        offset = lines["F"][0][0]
+        target = 0
+        if fault["word"].startswith("ckpt"):
+            j = (offset - nsn_run.otp_image.OFS_STREAM) // 2
+            target = nm.slice_of_ckpt(plan, j).index
+        assert (kind, index, reason) == (1, target, nm.REASON_CODE["STREAM_DED"])

@@ -1450,26 +1450,11 @@ task automatic test_ift_trst();
 endtask
 
 // ============================================================================
-// Aborts around the save, hold with a busy port
+// Hold with a busy port
 // ============================================================================
-// Furthest the abort is moved ahead of the first save edge
-localparam int unsigned IFT_SWEEP_MAX = 16;
-
 // Interconnect latency that keeps bursts outstanding at every close
 localparam int unsigned IFT_BUSY_MIN = 200;
 localparam int unsigned IFT_BUSY_MAX = 400;
-
-// First save edge of each attempt, stamped like the slice monitor
-longint unsigned ift_first_edge[IFT_ATTEMPTS_MAX];
-int unsigned     ift_edge_attempt = 32'hFFFF_FFFF;
-
-always @(posedge cut_clk[0]) begin
-  if (ift_active && ift_tm_before === 1'b1 && scan_en_before_edge[0] === 1'b1 &&
-      ift_edge_attempt != ift_cur) begin
-    ift_edge_attempt        = ift_cur;
-    ift_first_edge[ift_cur] = ift_now();
-  end
-end
 
 // Fence of a busy port. READY towards the partition does not mark the
 // close and the opening while bursts are outstanding, so the hold is taken
@@ -1526,156 +1511,6 @@ task automatic ift_reference();
   wait_cycles(400);
   if_part_resets = 0;
   if_pin_checks  = 1'b1;
-endtask
-
-task automatic ift_restart();
-  ift_write(REG_IF_CLEAR, 32'h1);
-  ift_enable();
-endtask
-
-task automatic ift_wait_grant(input int unsigned limit, output longint unsigned at);
-  for (int unsigned i = 0; i < limit; i++) begin
-    if (ift_active && pwr_gnt === 1'b1) begin
-      at = ift_now();
-      return;
-    end
-    @(posedge clk);
-  end
-  fail($sformatf("no slice granted within %0d cycles", limit));
-  at = ift_now();
-endtask
-
-task automatic ift_abort(input bit pin, output longint unsigned at);
-  if (pin) begin
-    @(posedge clk);
-    #(DRIVE_SKEW_PS);
-    sm_abort = 1'b1;
-    at       = ift_now() + 1;
-    wait_cycles(6);
-    #(DRIVE_SKEW_PS);
-    sm_abort = 1'b0;
-  end else begin
-    ift_write(REG_CTRL, 32'h1 << CTRL_ABORT);
-    at = ift_now();
-  end
-endtask
-
-// An aborted slice that had passed its first save edge: the slice runs to
-// its checkpoint, the partition resumes restored and the session ends. The
-// skipped slice that closes the test also checks that no slice follows.
-task automatic ift_check_abort_done(input string what);
-  logic [31:0] value;
-  ift_check_pass_pins(0, 1'b1);
-  ift_check_ckpts(0, 1'b0);
-  void'(if_compare_all(what));
-  ift_read(REG_IF_SLICES, value);
-  expect_eq($sformatf("IF_SLICES after %s", what), 64'(value), 64'(1));
-  ift_read(REG_IF_CTRL, value);
-  expect_eq($sformatf("IF_CTRL.ENABLE after %s", what), 64'(value[IF_CTRL_ENABLE]), 64'(0));
-  ift_expect_status($sformatf("after %s", what), 32'hF3, 32'(REASON_ABORT) << IF_ST_REASON_LSB);
-  expect_eq($sformatf("in-field rails after %s", what), 64'({if_pass_rail, if_fail_rail}),
-            64'(RAILS_FAIL));
-endtask
-
-// An aborted slice that had not reached its first save edge: no shift
-// edge, no partition reset, at most a clock stall, and the session ends
-task automatic ift_check_abort_skip(input string what);
-  int unsigned a;
-  logic [31:0] value;
-  a = ift_consumed - 1;
-  expect_eq($sformatf("shift edges in %s", what), 64'(ift_edges[a]), 64'(0));
-  expect_eq($sformatf("partition reset cycles in %s", what), 64'(ift_rst_low[a]), 64'(0));
-  if (ift_tm_rises[a] == 0) begin
-    ift_check_skip(what, 1'b0);
-  end else begin
-    expect_eq($sformatf("test-mode entries in %s", what), 64'(ift_tm_rises[a]), 64'(1));
-    ift_check_stall(a, 0, 1'b1);
-  end
-  expect_eq($sformatf("o_if_toggle changes in %s", what), 64'(ift_toggles - ift_toggle_base),
-            64'(0));
-  void'(if_compare_all(what));
-  ift_read(REG_IF_SLICES, value);
-  expect_eq($sformatf("IF_SLICES after %s", what), 64'(value), 64'(0));
-  ift_read(REG_IF_STATUS, value);
-  $display("RESULT: %s: test mode %0d times, IF_STATUS 0x%08h (misses %0d)", what, ift_tm_rises[a],
-           value, value[IF_ST_MISSES_LSB+:8]);
-  ift_expect_end(what, REASON_ABORT, 2);
-endtask
-
-// Aborts at the first and the last save edge, then ever earlier ahead of
-// the first save edge until one skips the slice. The grant precedes the
-// first save edge by a fixed time with the port idle, so the first attempt
-// gives the place of every later abort.
-task automatic test_ift_abort_edges();
-  longint unsigned grant;
-  longint unsigned called;
-  longint unsigned written;
-  longint unsigned first_edge;
-  longint unsigned to_edge;
-  longint unsigned write_cycles;
-  int unsigned     a;
-  bit              skipped;
-  string           what;
-  ift_keyon();
-  ift_reference();
-
-  // first save edge, by CTRL.ABORT
-  ift_enable();
-  ift_wait_grant(4 * ift_period, grant);
-  ift_wait_edge(1, 4 * ift_period);
-  a      = ift_cur;
-  called = ift_now();
-  ift_abort(1'b0, written);
-  write_cycles = written - called;
-  to_edge      = ift_first_edge[a] - grant;
-  $display(
-      "RESULT: CTRL.ABORT written at save edge %0d of %0d, %0d cycles after the first; grant to first save edge %0d cycles, write %0d cycles",
-      ift_edges[a], ift_len, written - ift_first_edge[a], to_edge, write_cycles);
-  ift_next_end("slice aborted at save edge 1");
-  ift_check_abort_done("an abort at save edge 1");
-
-  // last save edge, by i_sm_abort
-  ift_restart();
-  ift_wait_edge(ift_len, 4 * ift_period);
-  a = ift_cur;
-  ift_abort(1'b1, written);
-  $display("RESULT: i_sm_abort raised at save edge %0d of %0d", ift_edges[a], ift_len);
-  ift_next_end("slice aborted at save edge L");
-  ift_check_abort_done("an abort at save edge L");
-
-  // ahead of the first save edge
-  skipped = 1'b0;
-  for (int unsigned ahead = 1; ahead <= IFT_SWEEP_MAX && !skipped; ahead++) begin
-    if (64'(ahead) + write_cycles > to_edge) begin
-      break;
-    end
-    ift_restart();
-    ift_wait_grant(4 * ift_period, grant);
-    wait_cycles(32'(to_edge - write_cycles) - ahead);
-    ift_abort(1'b0, written);
-    first_edge = grant + to_edge;
-    what       = $sformatf("an abort %0d cycles ahead of the first save edge", first_edge - written);
-    ift_next_end(what);
-    a = ift_consumed - 1;
-    if (ift_edges[a] == 0) begin
-      skipped = 1'b1;
-      ift_check_abort_skip(what);
-    end else begin
-      $display("RESULT: %s: %0d shift edges, the slice ran to its checkpoint", what, ift_edges[a]);
-      expect_eq($sformatf("first save edge after %s", what), 64'(ift_first_edge[a]),
-                64'(first_edge));
-      ift_check_abort_done(what);
-    end
-  end
-  if (!skipped) begin
-    fail($sformatf("no abort up to %0d cycles ahead of the first save edge skipped the slice",
-                   IFT_SWEEP_MAX));
-  end
-  expect_eq("partition resets with the aborts", 64'(if_part_resets), 64'(0));
-  $display("RESULT: %0d cycles compared with the reference copy, %0d samples of the workload",
-           if_cmp_cycles, u_workload.samples);
-  if_pin_checks = 1'b0;
-  ift_expect_keyon("after the aborts");
 endtask
 
 // Hold of a slice whose fence waits for outstanding bursts. The measured
@@ -1744,6 +1579,688 @@ task automatic test_ift_hold_busy();
 endtask
 
 // ============================================================================
+// Abort timing
+// ============================================================================
+// An abort reaches the in-field sequence one edge after its count starts
+// for CTRL.ABORT and two edges after it for i_sm_abort. Every abort below
+// is placed by the edge it reaches, and the phase in force then is taken
+// from a reference slice that ran on the same timeline.
+
+// Bounds of the abort latency table, CTRL.ABORT column. The i_sm_abort
+// column is one edge more.
+localparam int unsigned IFT_LAT_FETCH  = 1;
+localparam int unsigned IFT_LAT_CHECK  = 2;
+localparam int unsigned IFT_LAT_TOKEN  = 1;
+localparam int unsigned IFT_LAT_DRAIN  = 1;
+localparam int unsigned IFT_LAT_ACK    = 5;
+localparam int unsigned IFT_LAT_STOP   = 4;
+localparam int unsigned IFT_LAT_TM     = 37;
+
+// Image words read before the first slice: descriptor and initial seed
+localparam int unsigned IFT_DESC_WORDS = 18;
+
+// Index of the last rising edge of clk at or before now. Rising edge k
+// falls in the cycle that ift_now() calls k.
+function automatic longint unsigned ift_edge();
+  return (longint'($time) - CLK_HALF_PS) / CLK_PERIOD_PS;
+endfunction
+
+// Returns at rising edge e, or fails if that edge is gone
+task automatic ift_until_edge(input string what, input longint unsigned e);
+  if (ift_edge() > e) begin
+    fail($sformatf("%s: edge %0d already passed at edge %0d", what, e, ift_edge()));
+  end
+  while (ift_edge() < e) @(posedge clk);
+endtask
+
+// Descriptor responses at the OTP port since the last enable
+int unsigned     ift_desc_reads = 0;
+longint unsigned ift_desc_last = 0;
+
+always @(posedge clk) begin
+  if (otp_rvalid === 1'b1 && 16'(otp_raddr - otp_base) < 16'(IFT_DESC_WORDS)) begin
+    ift_desc_reads++;
+    ift_desc_last = ift_edge();
+  end
+end
+
+// Grant edge of each attempt, the first functional edge after a stop, and
+// the edge where the power request fell
+longint unsigned ift_grant_edge   [IFT_ATTEMPTS_MAX];
+longint unsigned ift_resume_edge  [IFT_ATTEMPTS_MAX];
+longint unsigned ift_fall_edge    [IFT_ATTEMPTS_MAX];
+bit              ift_stopped      [IFT_ATTEMPTS_MAX];
+longint unsigned ift_pulse_last = 0;
+bit              ift_gnt_was = 1'b0;
+bit              ift_req_was = 1'b0;
+
+always @(posedge cut_clk[0]) begin
+  if (ift_tm_before === 1'b0) begin
+    if (ift_armed && ift_now() > ift_pulse_last + 1 && !ift_stopped[ift_cur]) begin
+      ift_stopped[ift_cur]     = 1'b1;
+      ift_resume_edge[ift_cur] = ift_now();
+    end
+    ift_pulse_last = ift_now();
+  end
+end
+
+always @(posedge clk) begin
+  if (pwr_gnt === 1'b1 && !ift_gnt_was) ift_grant_edge[ift_cur] = ift_edge();
+  ift_gnt_was = (pwr_gnt === 1'b1);
+end
+
+always @(negedge clk) begin
+  if (ift_req_was && pwr_req !== 1'b1) begin
+    ift_fall_edge[ift_cur] = ift_now() - 1;
+  end
+  ift_req_was = (pwr_req === 1'b1);
+end
+
+// First save edge of each attempt, stamped like the slice monitor
+longint unsigned ift_first_edge[IFT_ATTEMPTS_MAX];
+int unsigned     ift_edge_attempt = 32'hFFFF_FFFF;
+
+always @(posedge cut_clk[0]) begin
+  if (ift_active && ift_tm_before === 1'b1 && scan_en_before_edge[0] === 1'b1 &&
+      ift_edge_attempt != ift_cur) begin
+    ift_edge_attempt        = ift_cur;
+    ift_first_edge[ift_cur] = ift_now();
+  end
+end
+
+// Enable after IF_CLEAR; at is the edge that completes the IF_CTRL write
+task automatic ift_enable_at(output longint unsigned at);
+  ift_write(REG_IF_CLEAR, 32'h1);
+  ift_program();
+  ift_consumed    = ift_ends;
+  ift_completed   = 0;
+  ift_toggle_base = ift_toggles;
+  ift_desc_reads  = 0;
+  ift_armed       = 1'b1;
+  ift_write(REG_IF_CTRL, ift_ctrl_word(1'b1));
+  at = ift_edge();
+endtask
+
+task automatic ift_restart();
+  longint unsigned at;
+  ift_enable_at(at);
+endtask
+
+task automatic ift_wait_grant(input int unsigned limit, output longint unsigned at);
+  for (int unsigned i = 0; i < limit; i++) begin
+    if (ift_active && pwr_gnt === 1'b1) begin
+      at = ift_edge();
+      return;
+    end
+    @(posedge clk);
+  end
+  fail($sformatf("no slice granted within %0d cycles", limit));
+  at = ift_edge();
+endtask
+
+// Abort that reaches the in-field sequence at edge reach; start is the edge
+// its count starts at. The pin stays high until ift_abort_release.
+task automatic ift_abort_reach(input string what, input bit pin, input longint unsigned reach,
+                               output longint unsigned start);
+  start = reach - (pin ? 2 : 1);
+  if (pin) begin
+    ift_until_edge(what, start - 1);
+    #(DRIVE_SKEW_PS);
+    sm_abort = 1'b1;
+  end else begin
+    ift_until_edge(what, start - 3);
+    #(DRIVE_SKEW_PS);
+    ift_write(REG_CTRL, 32'h1 << CTRL_ABORT);
+    expect_eq($sformatf("%s: edge that completes the CTRL.ABORT write", what), 64'(ift_edge()),
+              64'(start));
+  end
+endtask
+
+task automatic ift_abort_release();
+  if (sm_abort === 1'b1) begin
+    wait_cycles(4);
+    #(DRIVE_SKEW_PS);
+    sm_abort = 1'b0;
+  end
+endtask
+
+// In-field testing ended within bound edges of start: o_pwr_req low and the
+// rails at rest after edge start + bound, ACTIVE clear in a read whose
+// setup phase is sampled at the next edge, and ENABLE clear one edge later.
+// Only one of the two reads can be that early, so enable_first picks it.
+task automatic ift_check_latency(input string what, input longint unsigned start,
+                                 input int unsigned bound, input bit enable_first);
+  logic [31:0] status;
+  logic [31:0] control;
+  fork
+    begin
+      ift_until_edge(what, start + bound);
+      #(CLK_HALF_PS);
+      expect_eq($sformatf("o_pwr_req %0d edges after %s", bound, what), 64'(pwr_req), 64'(0));
+      expect_eq($sformatf("in-field rails %0d edges after %s", bound, what),
+                64'({if_pass_rail, if_fail_rail}), 64'(RAILS_FAIL));
+    end
+    begin
+      if (enable_first) begin
+        ift_until_edge(what, start + bound);
+        #(DRIVE_SKEW_PS);
+        ift_read(REG_IF_CTRL, control);
+        ift_read(REG_IF_STATUS, status);
+      end else begin
+        ift_until_edge(what, start + bound - 1);
+        #(DRIVE_SKEW_PS);
+        ift_read(REG_IF_STATUS, status);
+        ift_read(REG_IF_CTRL, control);
+      end
+    end
+  join
+  expect_eq($sformatf("IF_STATUS.ACTIVE after %s", what), 64'(status[IF_ST_ACTIVE]), 64'(0));
+  expect_eq($sformatf("IF_CTRL.ENABLE after %s", what), 64'(control[IF_CTRL_ENABLE]), 64'(0));
+endtask
+
+// Aborted attempt, if there is one, and the state after an abort that came
+// before the first save edge: no shift edge, no partition reset, clocks
+// running when the token request fell, no slice completed, the result of
+// the session's earlier slices kept, and no miss or fail counted
+task automatic ift_check_abort_skip(input string what, input longint unsigned start,
+                                    input int unsigned slices, input bit passed,
+                                    input logic [3:0] reason);
+  int unsigned a;
+  logic [31:0] value;
+  logic [31:0] expected;
+  if (ift_attempts > ift_consumed) begin
+    ift_next_end(what);
+    a = ift_consumed - 1;
+    expect_eq($sformatf("shift edges in %s", what), 64'(ift_edges[a]), 64'(0));
+    expect_eq($sformatf("partition reset cycles in %s", what), 64'(ift_rst_low[a]), 64'(0));
+    if (ift_tm_rises[a] != 0) begin
+      ift_check_stall(a, 0, 1'b1);
+    end
+    if (ift_stopped[a]) begin
+      $display("RESULT: %s: clocks stopped after edge %0d, resumed at edge %0d, o_pwr_req fell at edge %0d",
+               what, ift_last_func[a][0], ift_resume_edge[a], ift_fall_edge[a]);
+    end
+    $display("RESULT: %s: o_pwr_req fell %0d edges after edge %0d, test mode %0d times", what,
+             ift_fall_edge[a] - start, start, ift_tm_rises[a]);
+  end else begin
+    $display("RESULT: %s: no token request", what);
+  end
+  expect_eq($sformatf("o_if_toggle changes in %s", what), 64'(ift_toggles - ift_toggle_base),
+            64'(ift_completed));
+  ift_read(REG_IF_SLICES, value);
+  expect_eq($sformatf("IF_SLICES after %s", what), 64'(value), 64'(slices));
+  expected = (32'(reason) << IF_ST_REASON_LSB) | (32'(reason != REASON_ABORT) << IF_ST_FAIL);
+  if (passed) expected |= (32'h1 << IF_ST_RESULT_VALID) | (32'h1 << IF_ST_LAST_PASS);
+  ift_expect_status($sformatf("after %s", what), 32'h0001_FFFF, expected);
+  expect_eq($sformatf("in-field rails after %s", what), 64'({if_pass_rail, if_fail_rail}),
+            64'(RAILS_FAIL));
+  expect_eq($sformatf("slices begun after %s", what), 64'(ift_attempts - ift_consumed), 64'(0));
+endtask
+
+// An aborted slice that had passed its first save edge: it runs to its
+// checkpoint, passes, counts as completed and the session ends with ABORT
+task automatic ift_check_abort_done(input string what, input int unsigned slices);
+  logic [31:0] value;
+  ift_check_pass_pins(0, 1'b1);
+  ift_check_ckpts(0, 1'b0);
+  void'(if_compare_all(what));
+  ift_read(REG_IF_SLICES, value);
+  expect_eq($sformatf("IF_SLICES after %s", what), 64'(value), 64'(slices));
+  ift_read(REG_IF_CTRL, value);
+  expect_eq($sformatf("IF_CTRL.ENABLE after %s", what), 64'(value[IF_CTRL_ENABLE]), 64'(0));
+  ift_expect_status($sformatf("after %s", what), 32'h0001_00FF,
+                    (32'h1 << IF_ST_RESULT_VALID) | (32'h1 << IF_ST_LAST_PASS) |
+                    (32'(REASON_ABORT) << IF_ST_REASON_LSB));
+  expect_eq($sformatf("in-field rails after %s", what), 64'({if_pass_rail, if_fail_rail}),
+            64'(RAILS_FAIL));
+endtask
+
+// ============================================================================
+// Abort at the point of no return
+// ============================================================================
+// With the port idle the grant comes a fixed time ahead of the first save
+// edge F, so the first attempt gives F for the later ones. An abort that
+// reaches the sequence at F or later runs the slice, one that reaches it at
+// F - 1 skips it: CTRL.ABORT completing at F - 1 runs and at F - 2 skips,
+// i_sm_abort first sampled at F - 2 runs and at F - 3 skips.
+task automatic test_ift_abort_edges();
+  longint unsigned grant;
+  longint unsigned start;
+  longint unsigned first_edge;
+  longint unsigned to_edge;
+  longint unsigned written;
+  int unsigned     a;
+  string           what;
+  ift_keyon();
+  ift_reference();
+
+  // last save edge by i_sm_abort
+  ift_restart();
+  ift_wait_grant(4 * ift_period, grant);
+  ift_wait_edge(ift_len, 4 * ift_period);
+  a = ift_cur;
+  @(posedge clk);
+  #(DRIVE_SKEW_PS);
+  sm_abort = 1'b1;
+  ift_abort_release();
+  to_edge = ift_first_edge[a] - grant;
+  $display("RESULT: i_sm_abort raised at save edge %0d of %0d, grant to first save edge %0d cycles",
+           ift_edges[a], ift_len, to_edge);
+  ift_next_end("slice aborted at save edge L");
+  ift_check_abort_done("an abort at save edge L", 1);
+
+  for (int unsigned pin = 0; pin < 2; pin++) begin
+    for (int unsigned runs = 0; runs < 2; runs++) begin
+      ift_restart();
+      ift_wait_grant(4 * ift_period, grant);
+      first_edge = grant + to_edge;
+      what = $sformatf("%s reaching the sequence at the first save edge %s",
+                       pin ? "i_sm_abort" : "CTRL.ABORT", runs ? "" : "minus 1");
+      ift_abort_reach(what, pin, first_edge - 1 + runs, start);
+      $display("RESULT: %s: count starts %0d edges ahead of the first save edge", what,
+               first_edge - start);
+      a = ift_cur;
+      if (runs) begin
+        ift_abort_release();
+        ift_next_end(what);
+        expect_eq($sformatf("first save edge after %s", what), 64'(ift_first_edge[a]),
+                  64'(first_edge));
+        ift_check_abort_done(what, 1);
+      end else begin
+        ift_check_latency(what, start, IFT_LAT_TM + pin, pin);
+        ift_abort_release();
+        ift_check_abort_skip(what, start, 0, 1'b0, REASON_ABORT);
+        void'(if_compare_all(what));
+      end
+    end
+  end
+  ift_expect_no_attempt("after the aborts");
+  expect_eq("partition resets with the aborts", 64'(if_part_resets), 64'(0));
+  $display("RESULT: %0d cycles compared with the reference copy, %0d samples of the workload",
+           if_cmp_cycles, u_workload.samples);
+  if_pin_checks = 1'b0;
+  ift_expect_keyon("after the aborts");
+endtask
+
+// ============================================================================
+// Abort latency of each phase
+// ============================================================================
+// Edges of the reference slice, counted from the edge that completes the
+// enable write
+longint unsigned ift_ref_desc;
+longint unsigned ift_ref_req;
+longint unsigned ift_ref_grant;
+longint unsigned ift_ref_close;
+longint unsigned ift_ref_tm;
+longint unsigned ift_ref_save;
+
+// Events of the aborted session before its reach edge must fall on the
+// reference's edges, so that the phase in force is the reference's one
+task automatic ift_check_timeline(input string what, input longint unsigned enabled,
+                                  input longint unsigned reach);
+  int unsigned a;
+  a = ift_consumed - 1;
+  if (ift_ref_desc < reach - enabled) begin
+    expect_eq($sformatf("%s: last descriptor read after the enable", what),
+              64'(ift_desc_last - enabled), 64'(ift_ref_desc));
+  end
+  if (ift_ref_req < reach - enabled) begin
+    expect_eq($sformatf("%s: token request after the enable", what),
+              64'(ift_req_rise[a] - 1 - enabled), 64'(ift_ref_req));
+  end
+  if (ift_ref_close < reach - enabled) begin
+    expect_eq($sformatf("%s: fence close after the enable", what),
+              64'(ift_close[a] - 1 - enabled), 64'(ift_ref_close));
+  end
+  if (ift_ref_tm < reach - enabled) begin
+    expect_eq($sformatf("%s: test-mode rise after the enable", what),
+              64'(ift_tm_rise[a] - 1 - enabled), 64'(ift_ref_tm));
+  end
+endtask
+
+// One abort placed from the enable edge: latency, then the state after it
+task automatic ift_phase_abort(input string what, input bit pin, input longint unsigned offset,
+                               input int unsigned bound);
+  longint unsigned enabled;
+  longint unsigned start;
+  ift_enable_at(enabled);
+  ift_abort_reach(what, pin, enabled + offset, start);
+  ift_check_latency(what, start, bound + pin, pin);
+  ift_abort_release();
+  ift_check_abort_skip(what, start, 0, 1'b0, REASON_ABORT);
+  ift_check_timeline(what, enabled, enabled + offset);
+endtask
+
+// Aborts by CTRL.ABORT and i_sm_abort in every phase before the first save
+// edge, each ending its own enable. The period and token cases follow a
+// passing slice, so that the rails are seen to fall.
+task automatic test_ift_abort_phases();
+  longint unsigned enabled;
+  longint unsigned start;
+  longint unsigned reach;
+  int unsigned     a;
+  int unsigned     bound;
+  int unsigned     limit;
+  string           source;
+  string           what;
+  ift_keyon();
+
+  // reference slice, then the wait for the period
+  for (int unsigned pin = 0; pin < 2; pin++) begin
+    source = pin ? "i_sm_abort" : "CTRL.ABORT";
+    ift_enable_at(enabled);
+    ift_next_end("reference slice");
+    ift_check_pass(0, 1, 1'b0);
+    a = ift_consumed - 1;
+    if (pin == 0) begin
+      ift_ref_desc  = ift_desc_last - enabled;
+      ift_ref_req   = ift_req_rise[a] - 1 - enabled;
+      ift_ref_grant = ift_grant_edge[a] - enabled;
+      ift_ref_close = ift_close[a] - 1 - enabled;
+      ift_ref_tm    = ift_tm_rise[a] - 1 - enabled;
+      ift_ref_save  = ift_first_edge[a] - enabled;
+      $display(
+          "RESULT: reference slice from the enable: descriptor read by %0d, token request %0d, grant seen %0d, fence close %0d, last functional edge %0d, test mode %0d, first save edge %0d",
+          ift_ref_desc, ift_ref_req, ift_ref_grant, ift_ref_close,
+          ift_last_func[a][0] - enabled, ift_ref_tm, ift_ref_save);
+      expect_eq("descriptor responses before the first slice", 64'(ift_desc_reads),
+                64'(IFT_DESC_WORDS));
+    end
+    what  = $sformatf("%s in the wait for the period", source);
+    reach = ift_edge() + 20;
+    if (reach + 50 > ift_req_rise[a] + ift_period) begin
+      fail($sformatf("%s: the period ends before the abort", what));
+    end
+    ift_abort_reach(what, pin, reach, start);
+    ift_check_latency(what, start, IFT_LAT_FETCH + pin, pin);
+    ift_abort_release();
+    ift_check_abort_skip(what, start, 1, 1'b1, REASON_ABORT);
+  end
+
+  // descriptor fetch and descriptor check
+  for (int unsigned pin = 0; pin < 2; pin++) begin
+    source = pin ? "i_sm_abort" : "CTRL.ABORT";
+    if (ift_ref_desc < 8 || ift_ref_req <= ift_ref_desc) begin
+      fail($sformatf("descriptor read by edge %0d and token request at %0d leave no room",
+                     ift_ref_desc, ift_ref_req));
+    end
+    ift_phase_abort($sformatf("%s in the descriptor fetch", source), pin, ift_ref_desc / 2 + 3,
+                    IFT_LAT_FETCH);
+    ift_phase_abort($sformatf("%s in the descriptor check", source), pin, ift_ref_desc + 1,
+                    IFT_LAT_CHECK);
+  end
+
+  // Fence close request to the first test-mode edge. The acknowledge is not
+  // seen at the pins, so every drain edge is held to the bound of an
+  // acknowledge in that cycle. Test mode rises at the edge after the clocks
+  // stop, so the abort that reaches at the test-mode edge meets the clocks
+  // stopped with test mode low.
+  for (int unsigned pin = 0; pin < 2; pin++) begin
+    source = pin ? "i_sm_abort" : "CTRL.ABORT";
+    for (longint unsigned offset = ift_ref_close + 1; offset <= ift_ref_tm + 1; offset++) begin
+      if (offset < ift_ref_tm) begin
+        bound = IFT_LAT_ACK;
+        what  = $sformatf("%s in the drain, %0d edges after the close", source,
+                          offset - ift_ref_close);
+      end else if (offset == ift_ref_tm) begin
+        bound = IFT_LAT_STOP;
+        what  = $sformatf("%s with the clocks stopped and test mode low", source);
+      end else begin
+        bound = IFT_LAT_TM;
+        what  = $sformatf("%s at the first edge with test mode high", source);
+      end
+      ift_phase_abort(what, pin, offset, bound);
+    end
+  end
+
+  // token wait, the CTRL.ABORT case after a passing slice
+  for (int unsigned pin = 0; pin < 2; pin++) begin
+    source = pin ? "i_sm_abort" : "CTRL.ABORT";
+    what = $sformatf("%s in the token wait", source);
+    ift_enable_at(enabled);
+    if (!pin) begin
+      ift_next_end("slice ahead of the token wait");
+      ift_check_pass(0, 1, 1'b0);
+    end
+    u_pwr.mode  = 1;
+    u_pwr.delay = 600;
+    while (ift_attempts <= ift_consumed) @(posedge clk);
+    ift_abort_reach(what, pin, ift_edge() + 100, start);
+    expect_eq($sformatf("i_pwr_gnt at %s", what), 64'(pwr_gnt), 64'(0));
+    ift_check_latency(what, start, IFT_LAT_TOKEN + pin, pin);
+    ift_abort_release();
+    u_pwr.mode = 0;
+    ift_check_abort_skip(what, start, pin ? 0 : 1, !pin, REASON_ABORT);
+  end
+
+  // slice watchdog between the grant and the first save edge
+  what = "the slice watchdog ahead of the first save edge";
+  limit           = ift_slice_limit;
+  ift_slice_limit = 32'((ift_ref_save - ift_ref_grant) / 2);
+  ift_enable_at(enabled);
+  ift_slice_limit = limit;
+  while (ift_attempts <= ift_consumed) @(posedge clk);
+  ift_check_abort_skip(what, ift_edge(), 0, 1'b0, REASON_SLICE_WDOG);
+
+  // drain with bursts outstanding, which rules the acknowledge out
+  ift_traffic();
+  ift_slow_port(1'b1);
+  wait_cycles(200);
+  for (int unsigned pin = 0; pin < 2; pin++) begin
+    source = pin ? "i_sm_abort" : "CTRL.ABORT";
+    what = $sformatf("%s in a drain with bursts outstanding", source);
+    ift_enable_at(enabled);
+    ift_wait_drain(4 * ift_period);
+    ift_abort_reach(what, pin, ift_edge() + 40, start);
+    if (u_if_sub.open_requests() + u_if_sub.stalled_reads() == 0 || test_mode !== 1'b0) begin
+      fail($sformatf("%s: nothing outstanding at the interconnect", what));
+    end
+    ift_check_latency(what, start, IFT_LAT_DRAIN + pin, pin);
+    ift_abort_release();
+    ift_check_abort_skip(what, start, 0, 1'b0, REASON_ABORT);
+  end
+  ift_slow_port(1'b0);
+  ift_traffic_end("after the drain aborts");
+  ift_expect_keyon("after the aborts");
+endtask
+
+// An abort with test mode high and before the first save edge: the clocks
+// must resume no later than the edge at which o_pwr_req falls. The other
+// abort tests print these edges and leave the order to this one.
+task automatic test_ift_abort_resume();
+  int unsigned a;
+  ift_keyon();
+  for (int unsigned pin = 0; pin < 2; pin++) begin
+    ift_restart();
+    ift_wait_test_mode(4 * ift_period);
+    if (pin) begin
+      #(DRIVE_SKEW_PS);
+      sm_abort = 1'b1;
+      ift_abort_release();
+    end else begin
+      ift_write(REG_CTRL, 32'h1 << CTRL_ABORT);
+    end
+    ift_next_end("aborted slice");
+    a = ift_consumed - 1;
+    expect_eq("shift edges of the aborted slice", 64'(ift_edges[a]), 64'(0));
+    expect_eq("clock stop in the aborted slice", 64'(ift_stopped[a]), 64'(1));
+    expect_eq("partition reset cycles in the aborted slice", 64'(ift_rst_low[a]), 64'(0));
+    $display("RESULT: %s with test mode high: clocks stopped after edge %0d, resumed at edge %0d, o_pwr_req fell at edge %0d",
+             pin ? "i_sm_abort" : "CTRL.ABORT", ift_last_func[a][0], ift_resume_edge[a],
+             ift_fall_edge[a]);
+    if (ift_resume_edge[a] != ift_fall_edge[a] + 1) begin
+      fail($sformatf("%s: first functional edge %0d, expected one edge after o_pwr_req fell at edge %0d",
+                     pin ? "i_sm_abort" : "CTRL.ABORT", ift_resume_edge[a], ift_fall_edge[a]));
+    end
+    ift_expect_status("after the abort", 32'h0001_00F3, 32'(REASON_ABORT) << IF_ST_REASON_LSB);
+  end
+endtask
+
+// ============================================================================
+// Results around aborts and session wraps
+// ============================================================================
+// Run-result registers from the edge after the final slice's o_if_toggle
+// change. The first read's setup phase is sampled at the second edge after
+// the change, so its data cannot come from before the following edge.
+task automatic ift_check_wrap();
+  logic        toggle;
+  logic [31:0] value;
+  logic [31:0] high;
+  longint unsigned changed;
+  toggle = if_toggle;
+  for (int unsigned i = 0; i < 4 * ift_period && if_toggle === toggle; i++) @(negedge clk);
+  if (if_toggle === toggle) begin
+    fail("no o_if_toggle change for the final slice");
+    return;
+  end
+  changed = ift_edge();
+  ift_read(REG_MISR_LO, value);
+  ift_read(REG_MISR_HI, high);
+  expect_eq("MISR after the session wrap", {high, value}, 64'(0));
+  ift_read(REG_FIRST_FAIL, value);
+  expect_eq("FIRST_FAIL after the session wrap", 64'({value[31], value[15:0]}), 64'(0));
+  ift_read(REG_CKPT_COUNT, value);
+  expect_eq("CKPT_COUNT after the session wrap", 64'(value[15:0]), 64'(0));
+  ift_read(REG_PAT_DONE, value);
+  expect_eq("PAT_DONE after the session wrap", 64'(value[19:0]), 64'(0));
+  ift_read(REG_STATUS, value);
+  expect_eq("STATUS.SEC_SEEN after the session wrap", 64'(value[ST_SEC_SEEN]), 64'(0));
+  expect_eq("STATUS.DED_SEEN after the session wrap", 64'(value[ST_DED_SEEN]), 64'(0));
+  $display("RESULT: run-result registers read from edge %0d on, o_if_toggle changed at edge %0d",
+           changed + 2, changed);
+endtask
+
+// Run-result registers of slice k between slices, as the key-on run left
+// them after the slice's last checkpoint
+task automatic ift_check_run_result(input string what, input int unsigned k);
+  logic [31:0] low;
+  logic [31:0] high;
+  logic [31:0] value;
+  ift_read(REG_MISR_LO, low);
+  ift_read(REG_MISR_HI, high);
+  expect_eq($sformatf("MISR %s", what), {high, low}, ift_slice_misr[k]);
+  ift_read(REG_CKPT_COUNT, value);
+  expect_eq($sformatf("CKPT_COUNT %s", what), 64'(value[15:0]),
+            64'(ift_ckpt_first[k] + ift_ckpt_count[k]));
+  ift_read(REG_PAT_DONE, value);
+  expect_eq($sformatf("PAT_DONE %s", what), 64'(value[19:0]), 64'(ift_first[k] + ift_count[k]));
+  ift_read(REG_FIRST_FAIL, value);
+  expect_eq($sformatf("FIRST_FAIL.VALID %s", what), 64'(value[31]), 64'(0));
+endtask
+
+// A whole session with the wrap, then slice 0 of the next one aborted in
+// its save by i_sm_abort, and a slice aborted in its save that then fails
+// its restore CRC
+task automatic test_ift_abort_result();
+  int unsigned slices_done;
+  logic [31:0] value;
+  slices_done = 0;
+  ift_keyon();
+  ift_enable();
+  for (int unsigned k = 0; k < ift_slices; k++) begin
+    if (ift_final[k]) ift_check_wrap();
+    ift_next_end($sformatf("slice %0d", k));
+    slices_done++;
+    ift_check_pass(k, slices_done, 1'b0);
+    if (!ift_final[k]) ift_check_run_result($sformatf("after slice %0d", k), k);
+  end
+
+  // passing slice aborted at its first save edge
+  ift_wait_edge(1, 4 * ift_period);
+  @(posedge clk);
+  #(DRIVE_SKEW_PS);
+  sm_abort = 1'b1;
+  ift_abort_release();
+  ift_next_end("slice aborted in its save");
+  slices_done++;
+  ift_check_pass_pins(0, 1'b0);
+  ift_check_ckpts(0, 1'b0);
+  ift_read(REG_IF_SLICES, value);
+  expect_eq("IF_SLICES after the aborted passing slice", 64'(value), 64'(slices_done));
+  ift_read(REG_IF_SESSIONS, value);
+  expect_eq("IF_SESSIONS after the aborted passing slice", 64'(value), 64'(1));
+  ift_expect_status("after the aborted passing slice", 32'h0001_00FF,
+                    (32'h1 << IF_ST_RESULT_VALID) | (32'h1 << IF_ST_LAST_PASS) |
+                    (32'(REASON_ABORT) << IF_ST_REASON_LSB));
+  ift_expect_end("the aborted passing slice", REASON_ABORT, 0);
+  ift_check_run_result("after the aborted passing slice", 0);
+
+  // failing slice aborted in its save: the fail is its own
+  ift_write(REG_IF_CLEAR, 32'h1);
+  ift_enable();
+  ift_wait_edge(IFT_ABORT_EDGE, 4 * ift_period);
+  ift_write(REG_CTRL, 32'h1 << CTRL_ABORT);
+  $display("RESULT: CTRL.ABORT written at save edge %0d of %0d", ift_edges[ift_cur], ift_len);
+  ift_wait_edge(ift_len + 1, 4 * ift_period);
+  ift_flip_edge = 3;
+  `IFT_SAV_WORD(3) = `IFT_SAV_WORD(3) ^ (128'h1 << 70);
+  ift_next_end("aborted slice with a flipped word");
+  ift_check_fail(0, 1, REASON_CRC, 32'hFFFF_FFFF, 1'b1);
+  ift_flip_edge = 32'hFFFF_FFFF;
+  ift_expect_keyon("after the aborts");
+endtask
+
+// ============================================================================
+// Double-bit error in a record read ahead
+// ============================================================================
+// Cycles around the decision of a slice in which a record read is not
+// placed on either side of it
+localparam int unsigned IFT_DECIDE_MARGIN = 8;
+
+// First response of the flipped word at the OTP port since the enable
+bit              ift_flip_watch = 1'b0;
+longint unsigned ift_flip_read = 0;
+
+always @(posedge clk) begin
+  if (ift_flip_watch && ift_flip_read == 0 && otp_rvalid === 1'b1 &&
+      otp_raddr === otp_base + 16'(ift_flip_offset[0])) begin
+    ift_flip_read = ift_edge();
+  end
+end
+
+// The golden of a later slice with a double-bit error: the slices decided
+// before the read pass and the first one decided after it fails. The
+// decision of a slice is placed at its test-mode fall.
+task automatic test_ift_ded_ahead();
+  int unsigned     slices_done;
+  int unsigned     a;
+  longint unsigned decided;
+  bit              failed;
+  slices_done = 0;
+  failed      = 1'b0;
+  ift_keyon();
+  if (ift_flips != 1 || ift_end_kind != 1) $fatal(1, "IF: test %s needs one flipped word", test_name);
+  ift_plant_flips();
+  ift_flip_read  = 0;
+  ift_flip_watch = 1'b1;
+  ift_enable();
+  for (int unsigned k = 0; k < ift_slices && !failed; k++) begin
+    ift_next_end($sformatf("slice %0d", k));
+    a       = ift_consumed - 1;
+    decided = ift_tm_fall[a] - 1;
+    slices_done++;
+    if (ift_flip_read != 0 && ift_flip_read + IFT_DECIDE_MARGIN > decided &&
+        ift_flip_read < decided + IFT_DECIDE_MARGIN) begin
+      fail($sformatf("word %0d read at edge %0d, within %0d edges of the decision of slice %0d at %0d",
+                     ift_flip_offset[0], ift_flip_read, IFT_DECIDE_MARGIN, k, decided));
+      failed = 1'b1;
+    end else if (ift_flip_read != 0 && ift_flip_read < decided) begin
+      $display("RESULT: word %0d read at edge %0d, slice %0d decided at %0d, model slice %0d",
+               ift_flip_offset[0], ift_flip_read, k, decided, ift_end_slice);
+      ift_check_fail(k, slices_done, 4'(ift_end_reason), 32'hFFFF_FFFF, 1'b1);
+      failed = 1'b1;
+    end else begin
+      ift_check_pass(k, slices_done, 1'b0);
+    end
+  end
+  ift_flip_watch = 1'b0;
+  if (!failed) fail($sformatf("no slice failed, word %0d read at edge %0d", ift_flip_offset[0],
+                              ift_flip_read));
+  ift_expect_keyon("after the double-bit error");
+endtask
+
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic run_tests_if(input string name, output bit handled);
@@ -1770,6 +2287,10 @@ task automatic run_tests_if(input string name, output bit handled);
     "if_stuck":         test_ift_stuck();
     "if_abort_edges":   test_ift_abort_edges();
     "if_hold_busy":     test_ift_hold_busy();
+    "if_abort_phases":  test_ift_abort_phases();
+    "if_abort_result":  test_ift_abort_result();
+    "if_abort_resume":  test_ift_abort_resume();
+    "if_ded_ahead":     test_ift_ded_ahead();
     "if_ckpt_fail", "if_final_fail", "if_ded_golden", "if_ded_mask", "if_ded_desc":
     test_ift_fault();
     default:            handled = 1'b0;
