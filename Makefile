@@ -86,8 +86,17 @@ lint-params:
 UNIT_TBS := $(sort $(basename $(notdir $(wildcard dv/unit/tb_*.f))))
 
 # Top-level tests in Verilator and in the four-state simulator, each from
-# reset and from a random two-state start
-test: taps-check regs-check unit model-test fixture-check tb-all tb-rand tb-all-team tb-rand-team
+# reset and from a random two-state start. The checks and the four suites
+# share TB_JOBS job slots. The fixture is built before the suites, whose
+# model cases read it.
+test:
+	@$(MAKE) --no-print-directory -j$(TB_JOBS) test-jobs
+
+.PHONY: test-jobs test-suites
+test-jobs: taps-check regs-check unit model-test fixture-check test-suites
+
+test-suites: fixture
+	@$(MAKE) --no-print-directory -f dv/tb/tb.mk tb-pool
 
 unit: $(addprefix unit-,$(UNIT_TBS))
 
@@ -99,15 +108,24 @@ unit-%: regs-check
 	if [ $$rc -ne 0 ] || ! grep -q "^PASS $*" $(BUILD)/unit/$*.log; then \
 	  tail -20 $(BUILD)/unit/$*.log; echo "FAIL $*"; exit 1; fi; echo "PASS $*"
 
-# Register header against the register map of the specification
+# Register header against the register map of the specification. Both
+# outputs are renamed into place, because the CI steps that run side by
+# side each start with this check while unit testbenches read the header.
 regs-check:
 	@mkdir -p $(BUILD)/unit
-	@gcc -O2 -Wall -Werror -Isw -o $(BUILD)/unit/test_regs_header dv/unit/test_regs_header.c
-	@$(BUILD)/unit/test_regs_header doc/interface.rst --emit-sv $(BUILD)/unit/nsn_regs.svh
+	@gcc -O2 -Wall -Werror -Isw -o $(BUILD)/unit/test_regs_header.$$$$ dv/unit/test_regs_header.c && \
+	  mv -f $(BUILD)/unit/test_regs_header.$$$$ $(BUILD)/unit/test_regs_header
+	@$(BUILD)/unit/test_regs_header doc/interface.rst --emit-sv $(BUILD)/unit/nsn_regs.svh.$$$$ && \
+	  mv -f $(BUILD)/unit/nsn_regs.svh.$$$$ $(BUILD)/unit/nsn_regs.svh
 
-# The requirement's key-on run, start to verdict, in the four-state simulator
+# The requirement's key-on run, start to verdict, in the four-state
+# simulator. Its figure is a cycle count, and RUNTIME_SIM=verilator runs it
+# on the Verilator image, which takes longer because that image counts
+# coverage.
+RUNTIME_SIM ?= team
+
 runtime:
-	$(MAKE) --no-print-directory tb-long TB_SIM=team
+	$(MAKE) --no-print-directory tb-long TB_SIM=$(RUNTIME_SIM)
 
 # Reference-model self-tests
 model-test: fixture
@@ -182,8 +200,9 @@ $(addprefix vl-unit-,$(UNIT_TBS)): vl-unit-%: $(UNIT_VL_OUT)/%/Vtb
 coverage:
 	@rm -rf $(COV_OUT); mkdir -p $(COV_OUT)
 	@status=0; \
-	$(MAKE) --no-print-directory -j$(TB_JOBS) vl-unit || status=1; \
+	$(MAKE) --no-print-directory -j$(TB_JOBS) vl-unit > $(COV_OUT)/vl-unit.out 2>&1 & unit=$$!; \
 	$(MAKE) --no-print-directory -f dv/tb/tb.mk tb-cov-all || status=1; \
+	wait $$unit || status=1; cat $(COV_OUT)/vl-unit.out; \
 	dats="$$(ls $(UNIT_VL_OUT)/*/coverage.dat $(TB_OUT)/cov/*.dat 2> /dev/null)"; \
 	[ -n "$$dats" ] || { echo "FAIL coverage: no coverage files"; exit 1; }; \
 	verilator_coverage --write-info $(COV_OUT)/merged.info $$dats || exit 1; \

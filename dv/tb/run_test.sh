@@ -24,15 +24,20 @@ status=$?
 end=$(date +%s.%N)
 seconds=$(echo "$end - $start" | bc)
 
+# Processor time of the run, user and system, from this shell's waited-for
+# children in /proc (fields 16 and 17, in clock ticks)
+read -r -a stat < /proc/$$/stat
+cpu=$(echo "scale=1; (${stat[15]} + ${stat[16]}) / $(getconf CLK_TCK)" | bc)
+
 grep -E '^(RESULT|EXPECT|TEST|OTP|STIM):' "$log"
 if [ $status -ne 0 ]; then
   grep -E 'ERROR|Error|FAIL|Assertion|WATCHDOG|Fatal|FATAL' "$log" | grep -v '$stop' | head -20
-  echo "FAIL $test_name: exit status $status after ${seconds} s, log $log"
+  echo "FAIL $test_name: exit status $status after ${seconds} s, ${cpu} s of CPU, log $log"
   exit 1
 fi
 if ! grep -qx "PASS $test_name" "$log"; then
   tail -20 "$log"
-  echo "FAIL $test_name: no PASS line after ${seconds} s, log $log"
+  echo "FAIL $test_name: no PASS line after ${seconds} s, ${cpu} s of CPU, log $log"
   exit 1
 fi
-echo "PASS $test_name in ${seconds} s"
+echo "PASS $test_name in ${seconds} s, ${cpu} s of CPU"

@@ -84,7 +84,9 @@ tb_case_files = $(foreach c,$(call tb_cases,$(1)),$(TB_OUT)/$(c)/expected.hex)
 # ============================================================================
 # One image serves the test suites and the coverage target, so it counts
 # line, branch and cover-point hits and is built once. Verilator writes the
-# C++ and tb_vl.mk compiles it.
+# C++ and tb_vl.mk compiles it. Every file is compiled on its own, because
+# Verilator's output groups (one a build job by default) would take the
+# testbench processes into files that tb_vl.mk builds optimized.
 TB_VL_COMMON := --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
                 --timescale 1ps/1ps --x-initial unique --x-assign unique \
                 --top-module tb_top -j $(TB_JOBS) -I$(TB_DIR) -I$(FIXTURE_OUT)
@@ -97,7 +99,7 @@ TB_COV_BIN   := $(TB_VL_BIN)
 # Verilates into $(1) and compiles the image $(2)
 define tb_vl_build
 	mkdir -p $(1)
-	$(VERILATOR) --cc --exe --main $(TB_VL_COMMON) $(TB_VL_COV) $(3) -Mdir $(1) -o $(2) \
+	$(VERILATOR) --cc --exe --main $(TB_VL_COMMON) $(TB_VL_COV) --output-groups 0 $(3) -Mdir $(1) -o $(2) \
 	  $(4) > $(1).log 2>&1 || { tail -40 $(1).log; exit 1; }
 	$(MAKE) --no-print-directory -C $(1) -f $(CURDIR)/$(TB_DIR)/tb_vl.mk -j $(TB_JOBS) \
 	  VM_PREFIX=$(2) $(2) >> $(1).log 2>&1 || { tail -40 $(1).log; exit 1; }
@@ -138,31 +140,49 @@ endif
 TB_RUN_DIR    = $(TB_OUT)/run/$(TB_SIM)$(if $(filter 1,$(TB_RAND)),-rand)/$(TEST)
 TB_PLUSARGS   = +TEST=$(TEST) $(call tb_case_args,$(TEST)) $(TB_ARGS_$(TEST)) $(TB_EXTRA)
 TB_VL_RAND    = $(if $(filter 1,$(TB_RAND)),+verilator+rand+reset+2 +verilator+seed+$(TB_SEED),)
+TB_VL_RUN     = $(TB_VL_BIN) +verilator+seed+$(TB_SEED) $(TB_VL_RAND) \
+                +verilator+coverage+file+$(TB_RUN_DIR)/coverage.dat $(TB_PLUSARGS)
 
 .PHONY: tb-build tb-build-cov tb-run tb-cov tb-cases tb-all tb-all-team tb-rand tb-rand-team tb-long tb-cov-all \
-        tb-clean
+        tb-suites tb-pool tb-pool-jobs tb-pool-start tb-clean
 
 tb-build: $(TB_VL_BIN)
 
 tb-build-cov: $(TB_COV_BIN)
 
+# A passed Verilator run leaves its command line in "passed", so that the
+# coverage target can take its coverage file instead of running it again.
+# TB_INPUTS_ONLY builds what a test reads and runs nothing.
 tb-run: $(call tb_case_files,$(TEST)) $(if $(filter team,$(TB_SIM)),$(TB_OUT)/tb_files.f,$(TB_VL_BIN))
+ifeq ($(TB_INPUTS_ONLY),)
 	@test -n "$(TEST)" || { echo "TEST is not set"; exit 1; }
 	@mkdir -p $(TB_RUN_DIR)
 ifeq ($(TB_SIM),team)
 	@$(TB_DIR)/run_test.sh $(TEST) $(TB_RUN_DIR)/sim.log -- \
 	  $(TEAM_SIM_RUN) $(if $(filter 1,$(TB_RAND)),$(TEAM_SIM_RAND)) $(TB_PLUSARGS)
 else
-	@rm -f $(TB_RUN_DIR)/coverage.dat
-	@$(TB_DIR)/run_test.sh $(TEST) $(TB_RUN_DIR)/sim.log -- \
-	  $(TB_VL_BIN) +verilator+seed+$(TB_SEED) $(TB_VL_RAND) \
-	  +verilator+coverage+file+$(TB_RUN_DIR)/coverage.dat $(TB_PLUSARGS)
+	@rm -f $(TB_RUN_DIR)/coverage.dat $(TB_RUN_DIR)/passed
+	@$(TB_DIR)/run_test.sh $(TEST) $(TB_RUN_DIR)/sim.log -- $(TB_VL_RUN)
+	@echo '$(TB_VL_RUN)' > $(TB_RUN_DIR)/passed
+endif
 endif
 
-# One test with its coverage file in $(TB_OUT)/cov
-tb-cov: tb-run
+# One test with its coverage file in $(TB_OUT)/cov. The file of an earlier
+# run is taken when that run passed with the same command line after the
+# image and the model cases were last built; otherwise the test runs here.
+tb-cov: override TB_SIM := verilator
+tb-cov: override TB_RAND := 0
+tb-cov: $(call tb_case_files,$(TEST)) $(TB_VL_BIN)
 	@mkdir -p $(TB_OUT)/cov
-	@cp $(TB_RUN_DIR)/coverage.dat $(TB_OUT)/cov/$(TEST).dat
+	@dat=$(TB_RUN_DIR)/coverage.dat; current=0; \
+	if [ -f $$dat ] && [ "$$(cat $(TB_RUN_DIR)/passed 2> /dev/null)" = '$(TB_VL_RUN)' ]; then \
+	  current=1; for f in $(TB_VL_BIN) $(call tb_case_files,$(TEST)); do \
+	    [ $$dat -nt $$f ] || current=0; done; \
+	fi; \
+	if [ $$current -eq 1 ]; then echo "PASS $(TEST): coverage file of the passed run in $(TB_RUN_DIR)"; \
+	else $(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk tb-run TEST=$(TEST) TB_SIM=verilator \
+	  TB_RAND=0 || exit 1; fi; \
+	cp $$dat $(TB_OUT)/cov/$(TEST).dat
 
 # Model cases of the tests in $(1), built before a suite so that tests that
 # share a case never race to write it
@@ -172,13 +192,28 @@ tb-cases:
 	@$(if $(TB_CASE_LIST),$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk \
 	  $(call tb_suite_cases,$(TB_CASE_LIST)) > /dev/null)
 
-# Runs a list of tests (1) through a target (2) with settings (3), TB_JOBS
-# at a time. The first test runs alone, because the team simulator compiles
-# into its cache on its first run. A failure listed in known_issues.txt
-# under the suite's key (4) or "all" is reported and does not fail the
-# suite. The output of each test is printed in list order once all have
-# run.
+# Prints the output of each test (1) of a suite in list order and its
+# verdict. A failure listed in known_issues.txt under the suite's key (2)
+# or "all" is reported and does not fail the suite.
 TB_KNOWN := $(TB_DIR)/known_issues.txt
+
+define tb_report
+failed=""; known=""; for t in $(1); do \
+	  cat $(TB_OUT)/suite/$(2)/$$t.out 2> /dev/null; \
+	  listed=0; grep -Eq "^$$t +($(2)|all) " $(TB_KNOWN) && listed=1; \
+	  if [ "$$(cat $(TB_OUT)/suite/$(2)/$$t.rc 2> /dev/null)" = 0 ]; then \
+	    [ $$listed -eq 0 ] || echo "XPASS $$t: listed in $(TB_KNOWN)"; \
+	  elif [ $$listed -eq 1 ]; then known="$$known $$t"; \
+	  else failed="$$failed $$t"; fi; \
+	done; \
+	[ -z "$$known" ] || echo "KNOWN ISSUES:$$known"; \
+	[ -z "$$failed" ] || { echo "FAILED:$$failed"; exit 1; }
+endef
+
+# Runs a list of tests (1) through a target (2) with settings (3), TB_JOBS
+# at a time, and reports them under the suite's key (4). The first test
+# runs alone, because the team simulator compiles into its cache on its
+# first run.
 TB_SUITE_OUT = $(TB_OUT)/suite/$(4)
 TB_SUITE_RUN = xargs -n 1 sh -c '$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk $(2) TEST=$$1 \
                $(3) > $(TB_SUITE_OUT)/$$1.out 2>&1; echo $$? > $(TB_SUITE_OUT)/$$1.rc' sh
@@ -188,31 +223,96 @@ define tb_suite
 	rm -rf $(TB_SUITE_OUT); mkdir -p $(TB_SUITE_OUT); \
 	printf '%s\n' $(firstword $(1)) | $(TB_SUITE_RUN); \
 	printf '%s\n' $(wordlist 2,$(words $(1)),$(1)) | $(TB_SUITE_RUN:xargs=xargs -P $(TB_JOBS)); \
-	failed=""; known=""; for t in $(1); do \
-	  cat $(TB_SUITE_OUT)/$$t.out 2> /dev/null; \
-	  listed=0; grep -Eq "^$$t +($(4)|all) " $(TB_KNOWN) && listed=1; \
-	  if [ "$$(cat $(TB_SUITE_OUT)/$$t.rc 2> /dev/null)" = 0 ]; then \
-	    [ $$listed -eq 0 ] || echo "XPASS $$t: listed in $(TB_KNOWN)"; \
-	  elif [ $$listed -eq 1 ]; then known="$$known $$t"; \
-	  else failed="$$failed $$t"; fi; \
-	done; \
-	[ -z "$$known" ] || echo "KNOWN ISSUES:$$known"; \
-	if [ -n "$$failed" ]; then echo "FAILED:$$failed"; exit 1; fi
+	$(call tb_report,$(1),$(4))
 endef
 
-# The image is built once before the suite, so parallel tests never race
-# to build it
-tb-all: $(if $(filter team,$(TB_SIM)),$(TB_OUT)/tb_files.f,$(TB_VL_BIN))
-	$(call tb_suite,$(TB_TESTS),tb-run,,$(TB_SIM))
+# ============================================================================
+# Suites in one job pool
+# ============================================================================
+# Each test runs in four suites: Verilator and the team simulator, each from
+# reset and from a random two-state start. TB_POOL names the suites that
+# share one pool of job slots, in which the longest runs start first. A
+# run's processor time is taken from the suite's last output where there is
+# one, and is guessed from the simulator and TB_LONG_TESTS otherwise.
+TB_SUITES      := verilator verilator-rand team team-rand
+TB_POOL        ?= $(TB_SUITES)
+TB_LONG_TESTS  ?= if_session seq_toggle_50 seq_toggle_25 seq_toggle_12 $(IF_TRAFFIC_TESTS)
+
+tb_suite_tests = $(if $(filter %-rand,$(1)),$(TB_RAND_TESTS),$(TB_TESTS))
+tb_suite_sim   = $(if $(filter team%,$(1)),team,verilator)
+tb_suite_set   = TB_SIM=$(call tb_suite_sim,$(1)) TB_RAND=$(if $(filter %-rand,$(1)),1,0)
+tb_suite_image = $(if $(filter team%,$(1)),$(TB_OUT)/tb_files.f,$(TB_VL_BIN))
+
+# The team simulator's first run fills its cache for every later run, so
+# its suites wait for one run of the first test
+TB_POOL_TEAM   := $(firstword $(filter team%,$(TB_POOL)))
+TB_WARM_JOB    := $(if $(TB_POOL_TEAM),tb-job/$(TB_POOL_TEAM)/$(firstword $(call tb_suite_tests,$(TB_POOL_TEAM))))
+
+tb-pool:
+	@jobs=$$(for s in $(TB_POOL); do \
+	  case $$s in team*) guess=20;; *) guess=4;; esac; \
+	  case $$s in *-rand) tests="$(TB_RAND_TESTS)";; *) tests="$(TB_TESTS)";; esac; \
+	  for t in $$tests; do \
+	    n=$$(sed -n -e "s/^[PF][AI][SL][SL] $$t[ :].* \([0-9][0-9]*\)[.0-9]* s of CPU.*/\1/p" \
+	      $(TB_OUT)/suite/$$s/$$t.out 2> /dev/null | head -1); \
+	    case " $(TB_LONG_TESTS) " in *" $$t "*) long=3;; *) long=1;; esac; \
+	    echo "$${n:-$$((guess * long))} $$s/$$t"; \
+	  done; \
+	done | sort -s -k1,1nr | cut -d' ' -f2); \
+	$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk tb-pool-jobs TB_POOL="$(TB_POOL)" TB_POOL_JOBS="$$jobs"
+
+# The warm-up run and the Verilator image come first, because every run
+# waits for one of them
+tb-pool-jobs: $(TB_WARM_JOB) $(if $(filter verilator%,$(TB_POOL)),$(TB_VL_BIN)) \
+              $(addprefix tb-job/,$(TB_POOL_JOBS))
+	@status=0; for s in $(TB_POOL); do \
+	  case $$s in *-rand) tests="$(TB_RAND_TESTS)";; *) tests="$(TB_TESTS)";; esac; \
+	  echo "suite $$s"; ( $(call tb_report,$$tests,$$s) ) || status=1; \
+	done; exit $$status
+
+tb-pool-start:
+	@rm -rf $(foreach s,$(TB_POOL),$(TB_OUT)/suite/$(s)); mkdir -p $(foreach s,$(TB_POOL),$(TB_OUT)/suite/$(s))
+
+# Inputs of a test other than its model cases, for example files derived
+# from them, built once before its runs
+TB_INPUT_JOBS := $(addprefix tb-inputs/,$(sort $(TB_TESTS) $(TB_RAND_TESTS)))
+.PHONY: $(TB_INPUT_JOBS)
+$(foreach t,$(sort $(TB_TESTS) $(TB_RAND_TESTS)),$(eval tb-inputs/$(t): $(call tb_case_files,$(t))))
+$(TB_INPUT_JOBS): tb-inputs/%: $(TB_OUT)/tb_files.f
+	@$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk tb-run TEST=$* TB_SIM=team TB_INPUTS_ONLY=1 > /dev/null
+
+# One run of a test in a suite, its output and exit status kept for the report
+define tb_job_rule
+TB_JOBS_$(1) := $(addprefix tb-job/$(1)/,$(call tb_suite_tests,$(1)))
+.PHONY: $$(TB_JOBS_$(1))
+$$(filter-out $(TB_WARM_JOB),$$(TB_JOBS_$(1))): tb-job/$(1)/%: tb-inputs/% $(call tb_suite_image,$(1)) \
+    $(if $(filter team%,$(1)),$(TB_WARM_JOB)) | tb-pool-start
+	@$$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk tb-run TEST=$$* $(call tb_suite_set,$(1)) \
+	  > $(TB_OUT)/suite/$(1)/$$*.out 2>&1; echo $$$$? > $(TB_OUT)/suite/$(1)/$$*.rc
+endef
+$(foreach s,$(TB_SUITES),$(eval $(call tb_job_rule,$(s))))
+
+ifneq ($(TB_WARM_JOB),)
+$(TB_WARM_JOB): tb-job/$(TB_POOL_TEAM)/%: tb-inputs/% $(TB_OUT)/tb_files.f | tb-pool-start
+	@$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk tb-run TEST=$* $(call tb_suite_set,$(TB_POOL_TEAM)) \
+	  > $(TB_OUT)/suite/$(TB_POOL_TEAM)/$*.out 2>&1; echo $$? > $(TB_OUT)/suite/$(TB_POOL_TEAM)/$*.rc
+endif
+
+# Every suite of TB_POOL, or the suites of one simulator
+tb-suites:
+	@$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk -j$(TB_JOBS) tb-pool
+
+tb-all:
+	@$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk -j$(TB_JOBS) tb-pool TB_POOL=$(TB_SIM)
+
+tb-rand:
+	@$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk -j$(TB_JOBS) tb-pool TB_POOL=$(TB_SIM)-rand
 
 tb-all-team:
-	$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk tb-all TB_SIM=team
+	@$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk tb-all TB_SIM=team
 
 tb-rand-team:
-	$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk tb-rand TB_SIM=team
-
-tb-rand: $(if $(filter team,$(TB_SIM)),$(TB_OUT)/tb_files.f,$(TB_VL_BIN))
-	$(call tb_suite,$(TB_RAND_TESTS),tb-run,TB_RAND=1,$(TB_SIM)-rand)
+	@$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk tb-rand TB_SIM=team
 
 tb-long:
 	$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk tb-run TEST=runtime TB_SIM=$(TB_SIM)
