@@ -481,8 +481,10 @@ cg_jtag_in_system.
 7 Not Covered
 =============
 
-The synthesized netlist has not been simulated, and layout, hold timing and
-equivalence checks have not been run.
+The synthesized netlist runs keyon_n2, if_slices_n2 and the reset check
+from X only (``make netlist-sim``). Every other test runs on the RTL.
+Layout, hold timing and the equivalence of the routed netlists are checked
+by ``make pnr``, outside CI.
 
 The aborts from the first save edge are tested at edges 1, 20 and 32 of
 32, because the fixture's chains hold 32 cells and a longer shift length
