@@ -373,5 +373,8 @@ or run that covers it.
        buffer counter and both CRCs clear at every slice start.
      - Top-level ``if_abort_drain``, ``if_wdog_drain``,
        ``if_axi_rst_drain``, ``if_axi_rst_ack``, ``if_abort_save``,
-       ``if_wdog_save``, ``if_drain_limit``; ``unit-tb_nsn_sav`` (clear at
-       slice start), ``unit-tb_nsn_kon``.
+       ``if_wdog_save``, ``if_drain_limit``, ``if_abort_edges`` (abort
+       reaching the slice at the first save edge and one edge earlier, and
+       at save edge 32 of 32), ``if_abort_phases``; ``unit-tb_nsn_sav``
+       (clear at slice start), ``unit-tb_nsn_kon``; proof ``kon_bound``
+       (slice decided or skipped within its bound).
