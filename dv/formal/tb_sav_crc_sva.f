@@ -3,4 +3,5 @@
 ../../rtl/nsn_ram.sv
 ../../rtl/nsn_sav.sv
 sav_crc_sva.sv
+tb_sav_run.sv
 tb_sav_crc_sva.sv

@@ -3,4 +3,5 @@
 ../../rtl/nsn_ram.sv
 ../../rtl/nsn_sav.sv
 sav_order_sva.sv
+tb_sav_run.sv
 tb_sav_order_sva.sv

@@ -2,136 +2,6 @@
 // tb_sav_order_sva.sv : random slices for the save buffer assertions
 // ============================================================================
 
-// One buffer with its own legal random slices
-module tb_sav_order_run
-  import nsn_pkg::*;
-#(
-    parameter int unsigned SAVE_DEPTH = 8,
-    parameter int unsigned SLICES     = 400
-) (
-    input  logic        clk,
-    output logic        done,
-    output int unsigned loads_done,
-    output int unsigned restores_done
-);
-
-  typedef logic [NUM_CHAINS-1:0] word_t;
-
-  logic  rst_n;
-  logic  clear;
-  logic  we;
-  word_t wdata;
-  logic  restore_start;
-  logic  restore_load;
-
-  nsn_sav #(
-      .SAVE_DEPTH(SAVE_DEPTH)
-  ) u_sav (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_clear        (clear),
-      .i_we           (we),
-      .i_wdata        (wdata),
-      .i_restore_start(restore_start),
-      .i_restore_load (restore_load),
-      .o_restore_word (),
-      .o_crc_wr       (),
-      .o_crc_rd       (),
-      .o_crc_equal    ()
-  );
-
-  // ==========================================================================
-  // Stimulus helpers
-  // ==========================================================================
-  // A slice ends early with a reset at step reset_at, if one is drawn.
-  int unsigned step;
-  int unsigned reset_at;
-  bit          cut;
-
-  task automatic tick(logic next_clear, logic next_we, logic next_start, logic next_load);
-    @(negedge clk);
-    step++;
-    if (step == reset_at) begin
-      cut = 1'b1;
-    end
-    rst_n         = !cut;
-    clear         = next_clear && !cut;
-    we            = next_we && !cut;
-    restore_start = next_start && !cut;
-    restore_load  = next_load && !cut;
-    wdata         = {$urandom, $urandom, $urandom, $urandom};
-  endtask
-
-  task automatic idle(int unsigned cycles);
-    repeat (cycles) tick(1'b0, 1'b0, 1'b0, 1'b0);
-  endtask
-
-  // ==========================================================================
-  // One slice
-  // ==========================================================================
-  // Clear, n writes with gaps of 0 to 2 cycles, the start, then up to n
-  // loads two to eight cycles apart. A few slices stop their restore early
-  // or are cut by a reset.
-  task automatic run_slice();
-    int unsigned n;
-    int unsigned m;
-
-    n        = (SAVE_DEPTH > 16 && $urandom_range(0, 1)) ? $urandom_range(SAVE_DEPTH, 1) :
-               $urandom_range((SAVE_DEPTH < 16) ? SAVE_DEPTH : 16, 1);
-    m        = ($urandom_range(0, 7) == 0) ? $urandom_range(n, 0) : n;
-    step     = 0;
-    cut      = 1'b0;
-    reset_at = ($urandom_range(0, 9) == 0) ? $urandom_range(2 + 4 * n + 8 * m, 1) : 0;
-
-    tick(1'b1, 1'b0, 1'b0, 1'b0);
-    idle($urandom_range(3, 0));
-
-    for (int unsigned k = 0; k < n; k++) begin
-      tick(1'b0, 1'b1, 1'b0, 1'b0);
-      idle($urandom_range(2, 0));
-    end
-    idle($urandom_range(5, 0));
-
-    tick(1'b0, 1'b0, 1'b1, 1'b0);
-    idle($urandom_range(3, 1));
-    for (int unsigned k = 0; k < m; k++) begin
-      tick(1'b0, 1'b0, 1'b0, 1'b1);
-      if (!cut) begin
-        loads_done++;
-      end
-      idle($urandom_range(7, 1));
-    end
-    if (!cut && m == n) begin
-      restores_done++;
-    end
-    idle($urandom_range(3, 1));
-    if (cut) begin
-      tick(1'b0, 1'b0, 1'b0, 1'b0);
-    end
-  endtask
-
-  initial begin
-    rst_n         = 1'b0;
-    clear         = 1'b0;
-    we            = 1'b0;
-    wdata         = '0;
-    restore_start = 1'b0;
-    restore_load  = 1'b0;
-    done          = 1'b0;
-    loads_done    = 0;
-    restores_done = 0;
-    reset_at      = 0;
-    cut           = 1'b1;
-    tick(1'b0, 1'b0, 1'b0, 1'b0);
-    idle(2);
-    cut = 1'b0;
-
-    repeat (SLICES) run_slice();
-    done = 1'b1;
-  end
-
-endmodule
-
 module tb_sav_order_sva;
 
   localparam int unsigned MIN_LOADS    = 2_000;
@@ -150,7 +20,7 @@ module tb_sav_order_sva;
   // ==========================================================================
   // Proof depth and full depth
   // ==========================================================================
-  tb_sav_order_run #(
+  tb_sav_run #(
       .SAVE_DEPTH(8),
       .SLICES    (400)
   ) u_small (
@@ -160,7 +30,7 @@ module tb_sav_order_sva;
       .restores_done(restores_small)
   );
 
-  tb_sav_order_run #(
+  tb_sav_run #(
       .SAVE_DEPTH(1024),
       .SLICES    (40)
   ) u_full (
