@@ -120,8 +120,7 @@ regs-check:
 
 # The requirement's key-on run, start to verdict, in the four-state
 # simulator. Its figure is a cycle count, and RUNTIME_SIM=verilator runs it
-# on the Verilator image, which takes longer because that image counts
-# coverage.
+# on the Verilator image, which took longer in a trial on a loaded machine.
 RUNTIME_SIM ?= team
 
 runtime:
