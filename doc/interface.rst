@@ -1381,3 +1381,439 @@ Both CRCs are CRC-32 with the polynomial 0x04C1_1DB7, start value
 0xFFFF_FFFF, no reflection and no final inversion. Each 128-bit word is
 fed bit 127 first. The write CRC covers the words written, the read CRC
 the words loaded into the restore register.
+
+15 Memory BIST and Repair
+=========================
+
+The partition's memories are tested by a march engine in the block as a
+phase of a run of the key-on manager, so the phase uses the run's start
+sources, fence, token, watchdogs, OTP image, lockout and verdict. Each
+memory sits behind one ``nsn_mcol`` collar, which the integrator places in
+the partition next to the memory. The memory holds its own spare rows and
+spare IOs, and the collar steers addresses and IOs around the repaired
+ones. Repair records are loaded from OTP at power-up, and a fault that has
+appeared since fusing can be repaired again at key-on (soft repair).
+
+15.1 Parameters and ports
+-------------------------
+
+The top-level parameters of this section are listed below. nsn_top stops
+at elaboration when NUM_MEMS is outside 1 to 16 or an address width of a
+used memory is outside 1 to 16.
+
+============== ==================== ==========================================
+Parameter      Default              Meaning
+============== ==================== ==========================================
+NUM_MEMS       4                    collars on the bus, 1 to 16
+MEM_AW         {10, 7, 8, 6}, one   address width of memory k in bits
+               5-bit field a memory 5k + 4:5k, DEPTH = 2^MEM_AW
+============== ==================== ==========================================
+
+The ports are listed below. Every output is driven from a flop of the
+block, and every input is sampled on i_clk.
+
+=============== === ======== ==================================================
+Port            Dir Width    Description
+=============== === ======== ==================================================
+i_rep_rst_n     in  1        repair reset, the partition's power-on reset
+o_rep_rst_n     out 1        i_rep_rst_n through a two-flop synchronizer, to
+                             every collar
+o_mb_valid      out 1        bus operation in this cycle
+o_mb_write      out 1        1 write, 0 read
+o_mb_data       out 1        data polarity of the operation (r0, w0: 0)
+o_mb_bg         out 2        background code (section 15.3)
+o_mb_mark       out 1        marked read (section 15.5)
+o_mb_query      out 1        status query, o_mb_data selects the flag
+o_mb_clear      out 1        analyzer clear at the start of a pass
+o_mb_merge      out 1        soft-repair strobe
+o_mb_row_fast   out 1        address order of the run, 1 row-fast
+o_mb_addr       out 16       linear address
+o_mb_en         out NUM_MEMS collar enable, memory k in bit k
+i_mb_fail       in  NUM_MEMS fail bit of collar k in bit k
+o_rep_si        out 1        repair chain input, to collar 0
+o_rep_shift     out 1        repair chain shift
+o_rep_capture   out 1        repair chain capture
+o_rep_update    out 1        repair chain update
+i_rep_so        in  1        repair chain output, from collar NUM_MEMS - 1
+=============== === ======== ==================================================
+
+o_mb_en is high for a collar from the first to the last cycle of every
+pass that includes its memory, and a collar steers its memory to the bus
+only while its enable is high and o_test_mode is low. The strobes
+o_mb_valid, o_mb_clear, o_mb_merge and o_mb_query act only in collars whose
+enable is high in the same cycle. At most one of o_mb_valid, o_mb_query,
+o_mb_clear and o_mb_merge is high in a cycle.
+
+15.2 Bus timing
+---------------
+
+An operation that the block drives on the bus in cycle t is registered by
+the collar, applied to the memory in cycle t + 1, read data leaves the
+memory in cycle t + 2 and is registered, and the compare result is
+registered in cycle t + 3. The fail bit of the operation is therefore seen
+at i_mb_fail in cycle t + MBIST_LAT, with MBIST_LAT = 4. A collar drives its
+fail bit high only in the slot of an enabled read that failed, of an
+enabled marked read that did not fail, or of an enabled query whose flag is
+set, and low in every other cycle. Operations on one address may follow
+each other in consecutive cycles, and a read sees the data of a write in
+the cycle before it.
+
+15.3 Address mapping and data
+-----------------------------
+
+A memory of DEPTH = 2^AW words and COL_MUX words per physical row has
+ROWS = DEPTH / COL_MUX main rows. Word address w lies in row
+w / COL_MUX at column-mux position w mod COL_MUX. The functional port
+always uses this mapping. A collar maps the linear bus address a, for a
+below DEPTH, to the word address below and ignores an operation with a at
+or above DEPTH (no access, fail bit low).
+
+============== ========================================================
+Order          Word address
+============== ========================================================
+column-fast    w = a
+row-fast       w = (a mod ROWS) x COL_MUX + a / ROWS
+============== ========================================================
+
+The memory holds ROWS + SPARE_ROWS rows of COL_MUX words and WIDTH +
+SPARE_COLS IOs. Spare row k is physical row ROWS + k. Physical IO p of a
+word at column-mux position m lies in physical column c = p x COL_MUX + m.
+For every physical IO p of the addressed physical row r, the collar writes
+and expects the bit ``d XOR f(bg, r, c)`` of the table below, where d is
+o_mb_data. Writes set every physical IO of the word, spares included.
+
+==== ================ ====================
+Code Background       f(bg, r, c)
+==== ================ ====================
+0    solid            0
+1    checkerboard     (r + c) mod 2
+2    row stripe       r mod 2
+3    column stripe    c mod 2
+==== ================ ====================
+
+The compare covers the physical IOs in use: the WIDTH IOs that carry
+logical bits under the current repair (section 15.4). Unused spare IOs and
+repaired IOs are not compared. The fail bit is the OR of the per-IO
+mismatches.
+
+15.4 Repair
+-----------
+
+The repair register of a collar holds SPARE_ROWS row entries and
+SPARE_COLS column entries. Its 64-bit record has the layout below, which is
+also the layout of a repair window entry, of a chain stage and of an OTP
+repair record (low word first).
+
+======= ============ =========================================================
+Bits    Field        Meaning
+======= ============ =========================================================
+15:0    ROW0         15 VALID, 14:0 main row address
+31:16   ROW1         as ROW0
+43:32   COL0         43 VALID, 39:32 physical IO
+55:44   COL1         55 VALID, 51:44 physical IO
+56      FAIL_SEEN    capture only: a compared read failed since the last
+                     clear
+57      NO_SOLUTION  capture only: the analyzer has no solution
+59:58   SPARE_ROWS   capture only: the collar's parameter
+61:60   SPARE_COLS   capture only: the collar's parameter
+======= ============ =========================================================
+
+Bits not listed, entries beyond the collar's spares and the capture-only
+bits are ignored at update and captured as 0 (the capture-only fields as
+stated). An access of the functional port or of the bus to main row r goes
+to spare row k when ROWk is valid and holds r. When more than one entry
+holds r, the highest k wins, so a spare that replaces a failing spare takes
+precedence. The set S of repaired IOs is the set of valid column entries,
+a value named twice counting once and a value at or above WIDTH +
+SPARE_COLS ignored. Logical bit b of a word is carried by the b-th physical
+IO, counted from 0, that is not in S. A write drives a physical IO that
+carries no logical bit with 0. The remap is combinational in the
+functional path: one row compare per spare row and one 2:1 stage per spare
+column.
+
+Every collar flop is non-scan and is left out of the chains when the
+partition is stitched. Every collar flop holds its value while o_test_mode
+is high, and o_test_mode forces the memory's chip, read and write enables
+low and the bus steering off through gates, never through a collar flop.
+The collar's read data reaches the partition's logic only through the SRAM
+class of X-bounding (section 11). The collar and its repair register are
+reset by o_rep_rst_n alone, so neither a reset of the block, the partition
+reset nor a run or slice changes a repair in use.
+
+15.5 Repair chain
+-----------------
+
+The chain runs from o_rep_si through the 64-bit stage of collar 0, then
+collar 1, up to collar NUM_MEMS - 1, to i_rep_so. In a cycle with
+o_rep_capture high every stage takes its collar's repair register and
+status. In a cycle with o_rep_shift high every stage takes the bit in
+front of it into bit 63 and moves right by one, and i_rep_so is bit 0 of
+the last stage before the shift. In a cycle with o_rep_update high every
+collar's repair register takes its stage. The chain is clocked by the
+capture clocks, so the block shifts it only while they run free, and only
+the key-on manager's sequence drives it. A chain operation moves 64 x
+NUM_MEMS bits, so the bit that leaves first belongs to bit 0 of collar
+NUM_MEMS - 1, and collar 0's bit 63 leaves last.
+
+The repair window of the register bank holds one 64-bit record per memory.
+A load shifts the window out through the chain and back into itself, so
+the window is unchanged, and then updates. A readout captures, then shifts
+the chain into the window with the window's old bits going into the chain,
+and does not update. Neither changes a repair in use.
+
+15.6 Marked reads and queries
+-----------------------------
+
+A stuck enable, fail or compare line would read as a passing memory, and
+LBIST cannot see it because read data is bounded. In every pass, after the
+last background of each group, the engine issues one idle cycle, then one
+marked read of address 0 to each memory of the group in increasing index
+with only that collar's enable bit high, then one more idle cycle. The
+marked read carries the background and polarity of the last write
+operation of the group's last background, and the collar inverts its expected data, so it fails whenever at
+least one compared bit of address 0 holds its written value. The analyzer
+ignores a marked read. Over those M + 2 slots the engine requires each
+collar's fail bit to be high exactly in the slot of its own marked read.
+Any other value fails the run with reason MBIST, sets MB_STATUS.COLLAR_FAIL
+and records the collar's index. A table without a write element is refused
+at the descriptor check (section 15.9).
+
+After the markers of the last group two queries are issued to every
+memory of the pass: o_mb_data = 0 asks whether the repair register has any
+valid entry, o_mb_data = 1 whether the analyzer has no solution.
+
+15.7 Element table and passes
+-----------------------------
+
+The element table holds eight 16-bit elements, executed in index order,
+with kind 0 skipped. A march element applies its 1 to 4 operations in
+order to every address before moving to the next address, up from 0 or
+down from the group's largest address. A pause element issues no
+operation for 256 x LENGTH cycles.
+
+====== ============= =========================================================
+Bits   Field         Meaning
+====== ============= =========================================================
+15:14  KIND          0 none, 1 march up, 2 march down, 3 pause
+13:12  COUNT         march: operations minus one
+7:0    OPS           march: operation i in bits 2i + 1:2i, 0 r0, 1 r1, 2 w0,
+                     3 w1
+13:0   LENGTH        pause: length in units of 256 cycles
+====== ============= =========================================================
+
+A pass runs the memories of its set group by group, group 0 first, and
+skips a group with none of them. Within a group it runs the table once for
+each selected background in code order. The group's address range is
+D = 2^A, where A is the largest MEM_AW of its memories in the pass, and a
+smaller memory ignores the addresses beyond its own. One operation is
+issued per cycle with no gap between addresses, elements, backgrounds or
+groups beyond those stated here.
+
+A run with MBIST content has at most two passes:
+
+1. Test pass over every enabled memory. Each collar's analyzer takes every
+   failing word as it comes.
+2. When soft repair is enabled and some memory failed, one merge strobe
+   goes to every failing memory whose analyzer has a solution, and a verify
+   pass repeats the table over those memories alone. A memory that fails
+   its verify pass is unrepairable.
+
+The length of a pass over memory set S, in cycles, is
+
+``T(S) = 1 + sum over groups g [ B x (sum of E_e) + M_g + 2 ] + 2 + MBIST_LAT``
+
+where B is the number of selected backgrounds, M_g the memories of S in
+group g, and E_e is D_g x COUNT_e for a march element and 256 x LENGTH_e
+for a pause. The first cycle is the clear strobe. The MBIST phase time
+MB_CYCLES is T(all enabled memories), plus 1 + T(the merged memories) when
+a verify pass runs. For eight 4,096-word memories in two groups with the
+reset table (11 operations, two backgrounds) a pass takes 180,243 cycles,
+and 360,487 with a verify pass over all eight. The repair load of the phase
+comes before it (section 15.8).
+
+The status of each memory after a run is listed below.
+
+==== ================ =========================================================
+Code Status           Meaning
+==== ================ =========================================================
+0    NOT_TESTED       not in the run
+1    PASS             no failing read in the test pass, no repair in use
+2    PASS_FUSE        no failing read in the test pass, a repair in use
+3    PASS_SOFT        failed, repaired by the soft repair, verify pass clean
+4    FAIL_REPAIRABLE  failed, the analyzer has a solution, soft repair off
+5    UNREPAIRABLE     failed with no solution, or failed its verify pass
+==== ================ =========================================================
+
+Codes 4 and 5 fail the run with reason MBIST. Code 3 passes and sets the
+sticky MB_STATUS.SOFT_SEEN. The first failing operation of the run (memory
+with the lowest index in its slot, pass, background, element, operation
+index within the element and linear address) is kept in MB_FIRST_FAIL and
+MB_FIRST_ADDR. Marked reads and queries never count as failing operations.
+
+15.8 Analyzer
+-------------
+
+nsn_bira runs every order of taking the collar's spares side by side and
+takes one failing word per cycle. An order is a sequence of SPARE_ROWS
+letters R and SPARE_COLS letters C. The orders are numbered in
+lexicographic order with R before C; with two of each they are RRCC, RCRC,
+RCCR, CRRC, CRCR and CCRR, numbered 0 to 5. At the clear strobe each order
+drops from the front of its sequence one R for each row entry up to and
+including the highest valid one, and one C for each valid column entry, so
+spares in use count as taken. New row spares take the row entries above
+the highest valid one, and new column spares the invalid column entries in
+increasing index.
+
+For a failing word of main row r with failing physical IO set F, an order
+that has not failed computes the uncovered set U: empty when it has
+already given a row to r in this pass, else F without the IOs it has
+already given a column to. While U is not empty it takes the next letter
+of its sequence: an R gives row r and empties U, a C gives the lowest IO of
+U and removes it. An order that needs a letter when none is left has
+failed. When the pass ends, the lowest-numbered order that has not failed
+is the solution, and the merge strobe writes its rows and columns, in the
+order in which it took them, into the free entries. When every order has
+failed, NO_SOLUTION is set. Marked reads, queries and reads in a verify
+pass never reach the analyzer.
+
+15.9 Run content, repair source and timing
+------------------------------------------
+
+The MBIST configuration is the seven registers MB_CFG0 to MB_CFG6, loaded
+from the MBIST descriptor in OTP by an OTP run or written by APB or the TAP
+like the CFG registers. MB_CFG0.CONTENT selects the run content. With
+LBIST the run is the key-on run of section 8, unchanged. With MBIST the
+run tests the memories after the grant and then releases the token. With
+MBIST then LBIST it tests the memories and then runs LBIST in the same
+grant. In-field sessions and compression sessions never run MBIST.
+
+The MBIST phase runs in state MBIST with the fence closed, test mode off
+and the capture clocks running free, so the partition is held in reset. It
+starts with the repair load that REP_SRC selects: off loads empty records,
+fuses reloads the OTP repair records, and current leaves the registers as
+they are. After off, the collars keep the repair that the run's own soft
+repair gives, and the fused repair returns only at the next load from OTP.
+
+At the descriptor check of a run whose content includes MBIST, the block
+computes the run length below with a sequential multiply, stores it in
+MB_RUN_LEN and ends the run with fail and reason DESC_INVALID, before the
+token is requested, when it exceeds RUN_WDOG (MB_STATUS.TOO_LONG set).
+A table with a march element but no write element is refused the same
+way. Runs with LBIST content alone are not checked, so images and
+watchdog settings of earlier releases behave as before.
+
+``R = [(P + 1) x (L + 8) x N + 8 x soft_shifts + 1,024] + 2 x T(all enabled) + 1 + 96 x NUM_MEMS + 64``
+
+The bracket is counted only with LBIST content. The key-on run of the
+requirement, with LBIST content, still takes 8,787,551 cycles. A run that
+adds MBIST takes the MBIST phase time on top.
+
+15.10 Repair load
+-----------------
+
+A repair load reads NUM_MEMS records of two words each, with SECDED, from
+the OTP repair area, writes them into the repair window, shifts the window
+through the chain and updates. A corrected error is logged like any other.
+A double-bit error in a record writes an empty record for that memory,
+sets the sticky MB_STATUS.REP_DED and fails the run that made the load
+with reason STREAM_DED. A load command (REP_CTRL.LOAD) loads the window as
+written, without reading OTP.
+
+i_rep_rst_n clears every repair register and the repair-loaded flag
+MB_STATUS.LOADED. A repair register may change only while the partition is
+held in reset, so every load is made by the key-on manager:
+
+* outside a run with the flag clear, after the partition reset has been
+  asserted (power-up, or after i_axi_rst_n) and before it is released;
+* at the start of an MBIST phase, as REP_SRC selects;
+* at the end of a run with the flag clear, before the partition reset is
+  released;
+* when the flag falls while the partition runs: the fence closes and
+  drains, the partition reset is asserted, the key-on rails drop to fail
+  with reason REP_LOAD and an in-field session ends with an in-field fail,
+  the records are loaded, the reset is held for part_rst_cycles and the
+  fence opens;
+* on a load command, which is a short run with the same steps, refused like
+  a start while a run or session holds the partition. It ends with o_done
+  high, the rails at fail and reason REP_LOAD, because no test has covered
+  the new repair.
+
+A load outside a run that does not end within START_WDOG cycles is given
+up: the flag is set, MB_STATUS.REP_TIMEOUT is set and the partition is
+released with the repairs that the collars hold. A start event that
+arrives during a load outside a run is taken when the load ends.
+
+15.11 OTP repair area
+---------------------
+
+The MBIST descriptor and the repair records lie below the image base, at
+addresses taken modulo 2^16, so an image of an earlier release, whose words
+there are unprogrammed and read as zero, runs with LBIST content and no
+repair.
+
+================== ======= ===================================================
+Address            Count   Contents
+================== ======= ===================================================
+base - 64 + n      7       MBIST descriptor word n, laid out as MB_CFGn
+base - 32 + 2k     2       repair record of memory k, bits 31:0 then 63:32
+================== ======= ===================================================
+
+An OTP run reads the seven MBIST descriptor words after descriptor word 15
+and before the initial seed. A double-bit error there is a descriptor
+error (DESC_DED).
+
+15.12 Registers
+---------------
+
+The MBIST registers are listed below. MB_CFG writes, REP_CTRL and repair
+window writes complete with PSLVERR and change nothing while STATUS.BUSY is
+set, while in-field testing is enabled or while a chain operation runs.
+
+====== =============== ====== ===============================================
+Offset Name            Access Fields
+====== =============== ====== ===============================================
+0x200  MB_CFG0         RW     1:0 CONTENT (0 LBIST, 1 MBIST, 2 MBIST then
+                              LBIST, 3 LBIST), 3:2 REP_SRC (0 off, 1 fuses,
+                              2 current, 3 fuses), 4 SOFT_EN, 5 ROW_FAST,
+                              11:8 BG (bit 8 + code selects background
+                              code); reset 32'h0000_0314
+0x204  MB_CFG1         RW     element 0 in 15:0, element 1 in 31:16;
+                              reset 32'h500C_4002
+0x208  MB_CFG2         RW     elements 2 and 3; reset 32'h900C_5009
+0x20C  MB_CFG3         RW     elements 4 and 5; reset 32'h4000_9009
+0x210  MB_CFG4         RW     elements 6 and 7; reset 32'h0000_4002
+0x214  MB_CFG5         RW     group of memory k in bits 2k + 1:2k; reset 0
+0x218  MB_CFG6         RW     15:0 memory k tested when bit k is set; bits
+                              at or above NUM_MEMS read 0; reset all
+                              memories
+0x220  MB_STATUS       RO/W1C 0 LOADED, 1 REP_DED (W1C), 2 REP_TIMEOUT
+                              (W1C), 3 SOFT_SEEN (W1C), 4 COLLAR_FAIL,
+                              11:8 COLLAR_IDX, 12 TOO_LONG, 13 CHAIN_BUSY,
+                              14 READ_DONE
+0x224  MB_MEM_STATUS0  RO     status of memory k (0 to 7) in 4k + 2:4k
+0x228  MB_MEM_STATUS1  RO     memories 8 to 15
+0x22C  MB_FIRST_FAIL   RO     3:0 MEM, 4 PASS (1 verify), 6:5 BG, 9:7
+                              ELEMENT, 11:10 OP, 31 VALID
+0x230  MB_FIRST_ADDR   RO     15:0 linear address of the first failure
+0x234  MB_RUN_LEN      RO     run length R of the last descriptor check,
+                              saturating
+0x238  MB_CYCLES       RO     MBIST phase time of the last run
+0x23C  REP_CTRL        WO     0 LOAD, 1 READ; reads 0
+0x300  REP_WIN         RW     record of memory k at 0x300 + 8k (bits 31:0)
+                              and 0x304 + 8k (63:32), k below NUM_MEMS
+====== =============== ====== ===============================================
+
+The reset table is March C- followed by a w0 element, over the solid and
+checkerboard backgrounds: up w0; up r0 w1; up r1 w0; down r0 w1; down r1
+w0; up r0; up w0. MB_MEM_STATUS, MB_FIRST_FAIL, MB_FIRST_ADDR, MB_CYCLES
+and COLLAR_FAIL clear at the start of a run with MBIST content. LOADED,
+REP_DED and REP_TIMEOUT clear on i_rep_rst_n, SOFT_SEEN on i_rep_rst_n or
+by W1C. READ_DONE is set when a readout ends and clears when the next
+chain operation starts. The repair window addresses of memories at or
+above NUM_MEMS are unmapped.
+
+Two verdict reasons are added to section 8.3: 14 MBIST (a memory with
+status 4 or 5, or a marked-read check failed) and 15 REP_LOAD (the repair
+was loaded outside a test). STATUS.STATE widens to bits 11:8, with state 8
+MBIST and 9 LOAD. ATE_CTRL bit 4 (CFG_SRC) makes an ATE_CTRL start a
+register run.

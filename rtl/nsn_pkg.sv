@@ -92,7 +92,9 @@ package nsn_pkg;
     RSN_RESET        = 4'd10,
     RSN_CRC          = 4'd11,
     RSN_MISSED       = 4'd12,
-    RSN_SLICE_WDOG   = 4'd13
+    RSN_SLICE_WDOG   = 4'd13,
+    RSN_MBIST        = 4'd14,
+    RSN_REP_LOAD     = 4'd15
   } reason_e;
 
   // Run start source
@@ -192,6 +194,198 @@ package nsn_pkg;
     logic              final_beat;
     logic [MISR_W-1:0] data;
   } beat_t;
+
+  // ==========================================================================
+  // Memory BIST and repair
+  // ==========================================================================
+  localparam int unsigned MAX_MEMS = 16;
+  localparam int unsigned MEM_IDX_W = $clog2(MAX_MEMS);
+  localparam int unsigned MEM_AW_W = 5;  // address width field per memory
+  localparam int unsigned MB_ADDR_W = 16;
+  localparam int unsigned MB_ELEMS = 8;
+  localparam int unsigned MB_ELEM_IDX_W = $clog2(MB_ELEMS);
+  localparam int unsigned MB_MAX_OPS = 4;
+  localparam int unsigned MB_GROUPS = 4;
+  localparam int unsigned MB_BGS = 4;
+  localparam int unsigned MB_CFG_WORDS = 7;
+  localparam int unsigned MBIST_LAT = 4;  // bus cycle to fail bit at the pins
+  localparam int unsigned MB_PAUSE_UNIT = 256;
+  localparam int unsigned MB_PAUSE_W = 14;
+  localparam int unsigned REP_REC_W = 64;
+  localparam int unsigned REP_ROW_W = 15;
+  localparam int unsigned REP_IO_W = 8;
+  localparam int unsigned MEM_STATUS_W = 3;
+
+  // OTP repair area, below the image base, modulo 2^16
+  localparam logic [OTP_ADDR_W-1:0] OFS_MB_DESC = 16'hFFC0;  // base - 64
+  localparam logic [OTP_ADDR_W-1:0] OFS_REP_REC = 16'hFFE0;  // base - 32
+
+  typedef enum logic [1:0] {
+    CONTENT_LBIST   = 2'd0,
+    CONTENT_MBIST   = 2'd1,
+    CONTENT_MB_LB   = 2'd2,
+    CONTENT_LBIST_3 = 2'd3
+  } mb_content_e;
+
+  typedef enum logic [1:0] {
+    REP_SRC_OFF     = 2'd0,
+    REP_SRC_FUSES   = 2'd1,
+    REP_SRC_CURRENT = 2'd2,
+    REP_SRC_FUSES_3 = 2'd3
+  } rep_src_e;
+
+  typedef enum logic [1:0] {
+    MB_KIND_NONE  = 2'd0,
+    MB_KIND_UP    = 2'd1,
+    MB_KIND_DOWN  = 2'd2,
+    MB_KIND_PAUSE = 2'd3
+  } mb_kind_e;
+
+  typedef enum logic [1:0] {
+    MB_OP_R0 = 2'd0,
+    MB_OP_R1 = 2'd1,
+    MB_OP_W0 = 2'd2,
+    MB_OP_W1 = 2'd3
+  } mb_op_e;
+
+  typedef enum logic [1:0] {
+    BG_SOLID   = 2'd0,
+    BG_CHECKER = 2'd1,
+    BG_ROW     = 2'd2,
+    BG_COL     = 2'd3
+  } mb_bg_e;
+
+  typedef enum logic [MEM_STATUS_W-1:0] {
+    MEM_NOT_TESTED  = 3'd0,
+    MEM_PASS        = 3'd1,
+    MEM_PASS_FUSE   = 3'd2,
+    MEM_PASS_SOFT   = 3'd3,
+    MEM_FAIL_REPAIR = 3'd4,
+    MEM_UNREPAIR    = 3'd5
+  } mem_status_e;
+
+  // One element of the table; a pause reads bits 13:0 as its length
+  typedef struct packed {
+    mb_kind_e                kind;
+    logic [1:0]              count;  // operations minus one
+    logic [3:0]              mid;
+    mb_op_e [MB_MAX_OPS-1:0] ops;
+  } mb_elem_t;
+
+  // MBIST configuration, registers MB_CFG0 to MB_CFG6
+  typedef struct packed {
+    mb_content_e                          content;
+    rep_src_e                             rep_src;
+    logic                                 soft_en;
+    logic                                 row_fast;
+    logic [MB_BGS-1:0]                    bg_sel;
+    mb_elem_t [MB_ELEMS-1:0]              elems;
+    logic [MAX_MEMS-1:0][1:0]             group;
+    logic [MAX_MEMS-1:0]                  mem_en;
+  } mb_cfg_t;
+
+  typedef logic [MB_CFG_WORDS-1:0][OTP_DATA_W-1:0] mb_cfg_words_t;
+
+  // Bus operation, registered in nsn_mbist; the collar enables travel apart
+  typedef struct packed {
+    logic                 valid;
+    logic                 write;
+    logic                 data;
+    mb_bg_e               bg;
+    logic                 mark;
+    logic                 query;
+    logic                 clear;
+    logic                 merge;
+    logic                 row_fast;
+    logic [MB_ADDR_W-1:0] addr;
+  } mb_bus_t;
+
+  // Repair record, also the window entry, chain stage and OTP record
+  typedef struct packed {
+    logic [1:0]          rsvd_status;
+    logic [1:0]          spare_cols;
+    logic [1:0]          spare_rows;
+    logic                no_solution;
+    logic                fail_seen;
+    logic                col1_valid;
+    logic [2:0]          col1_rsvd;
+    logic [REP_IO_W-1:0] col1_io;
+    logic                col0_valid;
+    logic [2:0]          col0_rsvd;
+    logic [REP_IO_W-1:0] col0_io;
+    logic                row1_valid;
+    logic [REP_ROW_W-1:0] row1;
+    logic                row0_valid;
+    logic [REP_ROW_W-1:0] row0;
+  } rep_rec_t;
+
+  // First failing operation, MB_FIRST_FAIL and MB_FIRST_ADDR
+  typedef struct packed {
+    logic                     valid;
+    logic [MEM_IDX_W-1:0]     mem;
+    logic                     pass;
+    mb_bg_e                   bg;
+    logic [MB_ELEM_IDX_W-1:0] elem;
+    logic [1:0]               op;
+    logic [MB_ADDR_W-1:0]     addr;
+  } mb_first_t;
+
+  localparam logic [OTP_DATA_W-1:0] MB_CFG0_RST = 32'h0000_0314;
+  localparam logic [OTP_DATA_W-1:0] MB_CFG1_RST = 32'h500C_4002;
+  localparam logic [OTP_DATA_W-1:0] MB_CFG2_RST = 32'h900C_5009;
+  localparam logic [OTP_DATA_W-1:0] MB_CFG3_RST = 32'h4000_9009;
+  localparam logic [OTP_DATA_W-1:0] MB_CFG4_RST = 32'h0000_4002;
+
+  function automatic mb_cfg_t mb_cfg_from_words(input mb_cfg_words_t w);
+    mb_cfg_t c;
+    c          = '0;
+    c.content  = mb_content_e'(w[0][1:0]);
+    c.rep_src  = rep_src_e'(w[0][3:2]);
+    c.soft_en  = w[0][4];
+    c.row_fast = w[0][5];
+    c.bg_sel   = w[0][11:8];
+    for (int e = 0; e < MB_ELEMS; e++) begin
+      c.elems[e] = w[1+e/2][16*(e%2)+:16];
+    end
+    for (int k = 0; k < MAX_MEMS; k++) begin
+      c.group[k] = w[5][2*k+:2];
+    end
+    c.mem_en = w[6][MAX_MEMS-1:0];
+    return c;
+  endfunction
+
+  function automatic logic [OTP_DATA_W-1:0] mb_cfg_to_word(input mb_cfg_t c, input int n);
+    logic [OTP_DATA_W-1:0] w;
+    w = '0;
+    unique case (n)
+      0: begin
+        w[1:0]  = c.content;
+        w[3:2]  = c.rep_src;
+        w[4]    = c.soft_en;
+        w[5]    = c.row_fast;
+        w[11:8] = c.bg_sel;
+      end
+      1, 2, 3, 4: w = {c.elems[2*n-1], c.elems[2*n-2]};
+      5: w = c.group;
+      6: w[MAX_MEMS-1:0] = c.mem_en;
+      default: w = '0;
+    endcase
+    return w;
+  endfunction
+
+  // Content decode
+  function automatic logic content_has_mbist(input mb_content_e c);
+    return (c == CONTENT_MBIST) || (c == CONTENT_MB_LB);
+  endfunction
+
+  function automatic logic content_has_lbist(input mb_content_e c);
+    return c != CONTENT_MBIST;
+  endfunction
+
+  // Repair source decode: code 3 reads as fuses
+  function automatic rep_src_e rep_src_value(input rep_src_e s);
+    return (s == REP_SRC_FUSES_3) ? REP_SRC_FUSES : s;
+  endfunction
 
   // ==========================================================================
   // Helpers
