@@ -23,7 +23,7 @@ all: lint test elab
 # ============================================================================
 # Lint: every shipped build in Verilator and slang
 # ============================================================================
-SHIPPED_BUILDS := nsn_top:rtl/nsn.f nsn_pwr_arb:rtl/nsn_pwr_arb.f
+SHIPPED_BUILDS := nsn_top:rtl/nsn.f nsn_pwr_arb:rtl/nsn_pwr_arb.f nsn_mcol:rtl/nsn_mcol.f
 LINT_VL        := verilator --lint-only -Wall rtl/lint.vlt
 LINT_SLANG     := slang --quiet -Werror
 
@@ -53,6 +53,15 @@ PARAM_CASES := \
   nsn_top:rtl/nsn.f:START_WDOG_RST:RUN_WDOG_RST=858893460,START_WDOG_RST=1000 \
   nsn_top:rtl/nsn.f:pass:RELEASE_CYC=64 \
   nsn_top:rtl/nsn.f:RELEASE_CYC:RELEASE_CYC=63,START_WDOG_RST=48000000 \
+  nsn_top:rtl/nsn.f:pass:NUM_MEMS=1 \
+  nsn_top:rtl/nsn.f:NUM_MEMS:NUM_MEMS=0 \
+  nsn_top:rtl/nsn.f:NUM_MEMS:NUM_MEMS=17 \
+  nsn_top:rtl/nsn.f:MEM_AW:MEM_AW=0 \
+  nsn_top:rtl/nsn.f:MEM_AW:NUM_MEMS=5 \
+  nsn_mcol:rtl/nsn_mcol.f:pass:WIDTH=128,DEPTH=1024,COL_MUX=8,SPARE_ROWS=2,SPARE_COLS=2 \
+  nsn_mcol:rtl/nsn_mcol.f:COL_MUX:COL_MUX=3 \
+  nsn_mcol:rtl/nsn_mcol.f:WIDTH:WIDTH=129 \
+  nsn_mcol:rtl/nsn_mcol.f:DEPTH:DEPTH=96 \
   nsn_pwr_arb:rtl/nsn_pwr_arb.f:pass:GRANT_LIMIT=1 \
   nsn_pwr_arb:rtl/nsn_pwr_arb.f:GRANT_LIMIT:GRANT_LIMIT=0 \
   nsn_pwr_arb:rtl/nsn_pwr_arb.f:NUM_REQ:NUM_REQ=0
@@ -128,7 +137,7 @@ runtime:
 
 # Reference-model self-tests
 model-test: fixture
-	cd dv/model && $(PYTHON) -m pytest -q -p no:cacheprovider test_model.py
+	cd dv/model && $(PYTHON) -m pytest -q -p no:cacheprovider test_model.py test_mbist_model.py
 
 # Tap tables regenerate to the committed files
 taps-check:

@@ -1,0 +1,3 @@
+rtl/nsn_pkg.sv
+rtl/nsn_bira.sv
+rtl/nsn_mcol.sv
