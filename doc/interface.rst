@@ -830,7 +830,7 @@ Offset Name            Access Fields
 0x000  ID              RO     IDCODE parameter
 0x004  CTRL            WO     0 START, 1 ABORT, 2 CFG_SRC (1: registers,
                               0: OTP), 3 COMP_ENTER, 4 COMP_EXIT; reads 0
-0x008  STATUS          RO     0 BUSY, 1 DONE, 2 PASS, 7:4 REASON, 10:8 STATE,
+0x008  STATUS          RO     0 BUSY, 1 DONE, 2 PASS, 7:4 REASON, 11:8 STATE,
                               12 LOCKOUT, 13 SEC_SEEN, 14 DED_SEEN,
                               15 COMP_ACTIVE, 17:16 SOURCE of the last run
 0x00C  IRQ_STATUS      W1C    0 DONE, 1 SEC, 2 LOCKOUT
@@ -875,6 +875,8 @@ Offset Name            Access Fields
 0x0E8  IF_CLEAR        WO     0 CLEAR; reads 0
 0x100  CKPT_BUF        RO     entry e at 0x100 + 8e (bits 31:0) and
                               0x104 + 8e (bits 63:32), e = 0 to 31
+0x200  MB_CFG0 ..             MBIST and repair registers up to 0x37C,
+       REP_WIN                listed in section 15.12
 ====== =============== ====== ===============================================
 
 CFG registers reset to zero, except CFG6, which resets to soft_shifts 64
@@ -902,6 +904,7 @@ APB start and i_sm_start same cycle APB start is taken, the other is ignored
 Start event during a run            ignored (APB: PSLVERR)
 Abort with no run                   ignored
 Descriptor load and CFG write       CFG write refused, run is busy
+MBIST descriptor and MB_CFG write   MB_CFG write refused, run is busy
 APB and TAP write one register      both are performed, APB first, so the
                                     TAP value remains
 APB write, TAP read of it           the TAP reads the value APB wrote
@@ -917,8 +920,17 @@ CTRL.ABORT and ATE_CTRL start       the abort acts first. A run in progress
 CTRL.COMP_ENTER and ATE_CTRL entry  the APB session is entered, the ATE_CTRL
                                     command is refused with error
 LOCKOUT clear and a lockout         the new event wins, LOCKOUT stays set
+MB_STATUS clear and its event       the new event wins, the bit stays set
 REG_ACCESS write to CTRL            refused with error, runs are controlled
                                     through ATE_CTRL
+REP_CTRL.LOAD and READ together     refused (APB: PSLVERR), no command
+CTRL.START and TAP REP_CTRL.LOAD    the APB run starts, the load is refused
+                                    as a lockout
+REP_CTRL.LOAD and a TAP access      the load is taken, the TAP access is
+                                    refused as a lockout
+REP_CTRL.READ and a TAP MBIST write the readout is taken, the TAP write of
+                                    MB_CFG, REP_CTRL or REP_WIN is refused
+                                    with error, as during a chain operation
 =================================== ==========================================
 
 13 TAP
@@ -970,13 +982,15 @@ REG_ACCESS  31:0    DATA        in: write data; out: read data
 REG_ACCESS  41:32   ADDR        in: word address, byte address bits 11:2
 REG_ACCESS  42      WRITE       in: 1 write, 0 read
 REG_ACCESS  32      DONE        out: the last access completed
-REG_ACCESS  33      ERROR       out: unmapped address, configuration write
-                                while busy, CTRL write, or lockout
+REG_ACCESS  33      ERROR       out: unmapped address, write refused as
+                                sections 12.1 and 15.12 state, CTRL
+                                write, or lockout
 REG_ACCESS  34      LOCKOUT     out: refused by the lockout
 ATE_CTRL    0       START       in: start an OTP run
 ATE_CTRL    1       ABORT       in: abort the TAP's run, wins over START
 ATE_CTRL    2       COMP_ENTER  in: enter a compression session
 ATE_CTRL    3       COMP_EXIT   in: end the compression session
+ATE_CTRL    4       CFG_SRC     in: with START, 1 requests a register run
 ATE_CTRL    0       DONE        out: the last command completed
 ATE_CTRL    1       ERROR       out: the command was refused, nothing done
 ATE_CTRL    2       LOCKOUT     out: refused by the lockout
@@ -995,11 +1009,13 @@ nothing and reads the current status.
 13.3 Run and session control
 ----------------------------
 
-An ATE_CTRL start requests an OTP run, which is owned by the TAP and reads
-SOURCE = 3 in STATUS. An ATE_CTRL abort acts on a run owned by the TAP and
+An ATE_CTRL start requests an OTP run, or a register run when CFG_SRC is
+set. The run is owned by the TAP and reads SOURCE = 3 in STATUS. An ATE_CTRL abort acts on a run owned by the TAP and
 is ignored otherwise. A compression session forces comp_mode, and with it
-the 50 percent budget, for every run until it ends. CFG2 reads the forced
-values during the session and the written ones after it. STATUS.COMP_ACTIVE is set during a session. A session is entered and
+the 50 percent budget, for every run until it ends. It also forces the
+LBIST content, because a compression session never runs MBIST. CFG2 and
+MB_CFG0 read the forced values during the session and the written ones
+after it. STATUS.COMP_ACTIVE is set during a session. A session is entered and
 ended through ATE_CTRL or through CTRL.COMP_ENTER and CTRL.COMP_EXIT, and
 belongs to the side that entered it.
 
@@ -1024,7 +1040,8 @@ REG_ACCESS or ATE_CTRL            lockout (section 13.4)
 
 An in-system run is a run not started by the TAP, from the fence request
 until the partition reset is released (``in_system`` of the key-on
-manager), and an APB start accepted but not yet reported busy. While an
+manager), and an APB start or REP_CTRL.LOAD accepted but not yet reported
+busy. While an
 in-system run holds the partition, REG_ACCESS and ATE_CTRL accesses
 complete with ERROR and LOCKOUT set and do nothing. Each refused access
 sets IRQ_STATUS.LOCKOUT, which raises the interrupt when enabled.
@@ -1172,6 +1189,20 @@ the fence opening, overriding the rule of section 4, unless step 8 asserts
 it. The in-field flag that holds it off is cleared by i_rst_n, so a reset
 of the block still resets the partition as section 4 states.
 
+The token covers shift power only, so step 8 releases it at the same
+i_clk edge whether or not the fence can open. A fence held in reset by
+i_axi_rst_n ignores the open. The slice then waits for i_axi_rst_n with
+the clocks running and without the token. The fence stays closed,
+IF_STATUS.IN_SLICE stays set and, after a failing slice, the partition
+reset stays asserted. The wait has no limit of its own and the slice
+watchdog does not act on it, so it lasts as long as the SoC holds
+i_axi_rst_n low. Its cycles are not part of the hold time of section
+14.4. The fence opens at the third i_clk edge after i_axi_rst_n rises
+(two for the reset synchronizer, one for the open), and the slice then
+ends. o_if_toggle changes, the rails and IF_STATUS take the slice's
+result, and the next slice starts no earlier than that. Other instances
+can take the token meanwhile.
+
 14.3 Rules for the partition
 ----------------------------
 
@@ -1259,9 +1290,13 @@ edge on                            capture, the save completes if still
 Checkpoint or final mismatch       restore runs, partition reset, in-field
                                    fail CKPT_FAIL or FINAL_FAIL
 Double-bit error in a seed, golden restore runs, partition reset, in-field
-or mask record                     fail STREAM_DED, in the first slice
-                                   decided (step 7) after the record is
-                                   read
+or mask record read from a slice's fail STREAM_DED in that slice
+token request to its decision
+(step 7)
+The same error read after a        session ends with in-field fail
+slice's decision and before the    STREAM_DED before the next token
+next token request                 request, partition undisturbed (no
+                                   fence close, clock stop or reset)
 Double-bit error in the descriptor session ends with in-field fail DESC_DED
                                    before any slice
 CRC mismatch on restore            partition reset, in-field fail CRC
@@ -1271,7 +1306,9 @@ i_rst_n between slices             session ends, partition undisturbed
 i_axi_rst_n before the drain       slice skipped; as outside a run, the
 acknowledge                        partition is reset and the fence reopened
 i_axi_rst_n after the acknowledge  slice continues, partition resumes
-                                   without a reset
+                                   without a reset. Still low at step 8,
+                                   the slice waits for it without the
+                                   token (section 14.2).
 Start request (i_sm_start, APB,    refused and IF_STATUS.START_REFUSED set;
 TAP) while enabled                 APB CTRL.START answers PSLVERR
 APB configuration write while      refused with PSLVERR. Only an IF_CTRL
@@ -1326,8 +1363,16 @@ behind.
 Seed, golden and mask records are read from the OTP ahead of their
 patterns, as far as the stream FIFOs allow, so a record can be read during
 an earlier slice than the one that uses it, or between slices. A
-double-bit error is flagged when the record is read. The slice that fails
-is the first one decided after that read, whichever slice uses the record.
+double-bit error is flagged when the record is read, whichever slice uses
+the record. A read from the token request of a slice up to its decision
+fails that slice, with the restore and the partition reset. A read after
+the decision of a slice, or before the first token request of a session,
+is known before the next slice starts, so in-field testing ends before
+the next token request and the partition sees no fence close, clock stop
+or reset. A slice already decided still ends with its own result, its
+o_if_toggle change and its count in IF_SLICES. Then the rails return to
+rest, IF_CTRL.ENABLE clears, IF_STATUS.FAIL is set and LAST_REASON reads
+STREAM_DED.
 
 14.6 Registers
 --------------
@@ -1673,8 +1718,11 @@ U and removes it. An order that needs a letter when none is left has
 failed. When the pass ends, the lowest-numbered order that has not failed
 is the solution, and the merge strobe writes its rows and columns, in the
 order in which it took them, into the free entries. When every order has
-failed, NO_SOLUTION is set. Marked reads, queries and reads in a verify
-pass never reach the analyzer.
+failed, NO_SOLUTION is set. Marked reads and queries never reach the
+analyzer. A verify pass starts with its own clear, so the analyzer works
+through it again with the merged spares counted as taken. Its answer then
+only shows in NO_SOLUTION and in the readout, because a memory that fails
+its verify pass is unrepairable whatever the analyzer finds.
 
 15.9 Run content, repair source and timing
 ------------------------------------------
