@@ -6,84 +6,111 @@ module nsn_acc
   import nsn_pkg::*;
   import nsn_acc_pkg::*;
 #(
-    parameter logic [      31:0] IDCODE         = 32'h1A5B_1001,
-    parameter logic [WDOG_W-1:0] START_WDOG_RST = 32'd50_000_000,
-    parameter logic [WDOG_W-1:0] RUN_WDOG_RST   = 32'd9_500_000,
-    parameter logic [WDOG_W-1:0] IF_TOKEN_RST   = 32'd50_000_000
+    parameter logic        [      31:0] IDCODE         = 32'h1A5B_1001,
+    parameter logic        [WDOG_W-1:0] START_WDOG_RST = 32'd50_000_000,
+    parameter logic        [WDOG_W-1:0] RUN_WDOG_RST   = 32'd9_500_000,
+    parameter logic        [WDOG_W-1:0] IF_TOKEN_RST   = 32'd50_000_000,
+    parameter int unsigned              NUM_MEMS       = 4
 ) (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
     // APB4
-    input  logic                        i_psel,
-    input  logic                        i_penable,
-    input  logic                        i_pwrite,
+    input  logic                         i_psel,
+    input  logic                         i_penable,
+    input  logic                         i_pwrite,
     // Byte address, bits 1:0 are ignored
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic       [APB_ADDR_W-1:0] i_paddr,
+    input  logic        [APB_ADDR_W-1:0] i_paddr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic       [APB_DATA_W-1:0] i_pwdata,
-    input  logic       [           3:0] i_pstrb,
+    input  logic        [APB_DATA_W-1:0] i_pwdata,
+    input  logic        [           3:0] i_pstrb,
     // Protection attributes are ignored by this target
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic       [           2:0] i_pprot,
+    input  logic        [           2:0] i_pprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic       [APB_DATA_W-1:0] o_prdata,
-    output logic                        o_pready,
-    output logic                        o_pslverr,
+    output logic        [APB_DATA_W-1:0] o_prdata,
+    output logic                         o_pready,
+    output logic                         o_pslverr,
     // JTAG
-    input  logic                        i_tck,
-    input  logic                        i_trst_n,
-    input  logic                        i_tms,
-    input  logic                        i_tdi,
-    output logic                        o_tdo,
-    output logic                        o_tdo_en,
+    input  logic                         i_tck,
+    input  logic                         i_trst_n,
+    input  logic                         i_tms,
+    input  logic                         i_tdi,
+    output logic                         o_tdo,
+    output logic                         o_tdo_en,
     // configuration record
-    output cfg_t                        o_cfg,
-    input  logic                        i_desc_we,
-    input  cfg_t                        i_desc_cfg,
-    output logic       [    WDOG_W-1:0] o_start_wdog,
-    output logic       [    WDOG_W-1:0] o_run_wdog,
-    output logic       [    RING_W-1:0] o_reg_seed,
-    output logic       [    MISR_W-1:0] o_reg_golden,
-    output logic                        o_reg_golden_en,
+    output cfg_t                         o_cfg,
+    input  logic                         i_desc_we,
+    input  cfg_t                         i_desc_cfg,
+    output logic        [    WDOG_W-1:0] o_start_wdog,
+    output logic        [    WDOG_W-1:0] o_run_wdog,
+    output logic        [    RING_W-1:0] o_reg_seed,
+    output logic        [    MISR_W-1:0] o_reg_golden,
+    output logic                         o_reg_golden_en,
     // run control
-    output logic                        o_reg_start,
-    output logic                        o_reg_cfg_src,
-    output logic                        o_reg_abort,
-    output logic                        o_tap_start,
-    output logic                        o_tap_abort,
-    output logic                        o_irq,
+    output logic                         o_reg_start,
+    output logic                         o_reg_cfg_src,
+    output logic                         o_reg_abort,
+    output logic                         o_tap_start,
+    output logic                         o_tap_cfg_src,
+    output logic                         o_tap_abort,
+    output logic                         o_irq,
     // status from nsn_kon
-    input  logic                        i_busy,
-    input  logic                        i_done,
-    input  logic                        i_pass,
-    input  reason_e                     i_reason,
-    input  logic       [           2:0] i_state,
-    input  start_src_e                  i_source,
-    input  logic                        i_in_system,
-    input  logic                        i_run_start,
-    input  logic       [     PAT_W-1:0] i_pat_done,
+    input  logic                         i_busy,
+    input  logic                         i_done,
+    input  logic                         i_pass,
+    input  reason_e                      i_reason,
+    input  logic        [           3:0] i_state,
+    input  start_src_e                   i_source,
+    input  logic                         i_in_system,
+    input  logic                         i_run_start,
+    input  logic        [     PAT_W-1:0] i_pat_done,
     // results from nsn_misr
-    input  logic       [    MISR_W-1:0] i_sig,
-    input  logic                        i_first_fail_vld,
-    input  logic       [   CNT16_W-1:0] i_first_fail_idx,
-    input  logic       [   CNT16_W-1:0] i_ckpt_count,
-    output logic       [CKPT_IDX_W-1:0] o_buf_raddr,
-    input  logic       [    MISR_W-1:0] i_buf_rdata,
+    input  logic        [    MISR_W-1:0] i_sig,
+    input  logic                         i_first_fail_vld,
+    input  logic        [   CNT16_W-1:0] i_first_fail_idx,
+    input  logic        [   CNT16_W-1:0] i_ckpt_count,
+    output logic        [CKPT_IDX_W-1:0] o_buf_raddr,
+    input  logic        [    MISR_W-1:0] i_buf_rdata,
     // ECC log from nsn_gld
-    input  logic       [   CNT16_W-1:0] i_sec_count,
-    input  logic                        i_sec_addr_vld,
-    input  logic       [OTP_ADDR_W-1:0] i_sec_addr,
-    input  logic                        i_ded_addr_vld,
-    input  logic       [OTP_ADDR_W-1:0] i_ded_addr,
-    input  logic                        i_sec_event,
-    input  logic                        i_ded_event,
+    input  logic        [   CNT16_W-1:0] i_sec_count,
+    input  logic                         i_sec_addr_vld,
+    input  logic        [OTP_ADDR_W-1:0] i_sec_addr,
+    input  logic                         i_ded_addr_vld,
+    input  logic        [OTP_ADDR_W-1:0] i_ded_addr,
+    input  logic                         i_sec_event,
+    input  logic                         i_ded_event,
     // in-field test
-    output if_cfg_t                     o_if_cfg,
-    output logic                        o_if_clear,
-    input  if_status_t                  i_if_status,
-    input  logic                        i_if_disable,
-    input  logic                        i_if_active
+    output if_cfg_t                      o_if_cfg,
+    output logic                         o_if_clear,
+    input  if_status_t                   i_if_status,
+    input  logic                         i_if_disable,
+    input  logic                         i_if_active,
+    // MBIST configuration and repair
+    input  logic                         i_mb_desc_we,
+    input  mb_cfg_t                      i_mb_desc_cfg,
+    output mb_cfg_t                      o_mb_cfg,
+    output logic                         o_rep_load_cmd,
+    output logic                         o_rep_read_cmd,
+    output logic                         o_win_we,
+    output logic        [   MEM_IDX_W:0] o_win_word,
+    output logic        [APB_DATA_W-1:0] o_win_wdata,
+    input  rep_rec_t    [  MAX_MEMS-1:0] i_win,
+    // status from nsn_mbist
+    output logic        [           2:0] o_status_w1c,
+    input  logic                         i_st_loaded,
+    input  logic                         i_st_rep_ded,
+    input  logic                         i_st_rep_timeout,
+    input  logic                         i_st_soft_seen,
+    input  logic                         i_st_collar_fail,
+    input  logic        [ MEM_IDX_W-1:0] i_st_collar_idx,
+    input  logic                         i_st_too_long,
+    input  logic                         i_st_read_done,
+    input  logic                         i_chain_busy,
+    input  mem_status_e [  MAX_MEMS-1:0] i_mem_status,
+    input  mb_first_t                    i_first,
+    input  logic        [APB_DATA_W-1:0] i_run_len,
+    input  logic        [APB_DATA_W-1:0] i_cycles
 );
 
   // ==========================================================================
@@ -134,7 +161,8 @@ module nsn_acc
   localparam int unsigned CTRL_COMP_ENTER = 3;
   localparam int unsigned CTRL_COMP_EXIT = 4;
 
-  // STATUS fields owned by this block
+  // STATUS fields
+  localparam int unsigned STATUS_STATE_LSB = 8;
   localparam int unsigned STATUS_LOCKOUT = 12;
   localparam int unsigned STATUS_COMP_ACTIVE = 15;
 
@@ -167,14 +195,6 @@ module nsn_acc
   endfunction
 
   localparam cfg_t CFG_RST = cfg_reset_value();
-
-  function automatic logic [APB_DATA_W-1:0] merge_bytes(input logic [APB_DATA_W-1:0] old_value,
-                                                        input logic [APB_DATA_W-1:0] new_value,
-                                                        input logic [3:0] strobe);
-    for (int b = 0; b < 4; b++) begin
-      merge_bytes[8*b+:8] = strobe[b] ? new_value[8*b+:8] : old_value[8*b+:8];
-    end
-  endfunction
 
   // A run limit above its reset value would outlast the token arbiter's
   // grant limit, which is sized from RUN_WDOG_RST, so larger writes take
@@ -294,6 +314,9 @@ module nsn_acc
   logic                 config_reg;
   logic                 if_limit_reg;
   logic [CFG_IDX_W-1:0] cfg_idx;
+  logic                 mb_hit;
+  logic                 mb_guarded;
+  logic                 mb_cmd_err;
 
   assign cfg_idx  = addr[CFG_IDX_W+1:2];
   assign hit_cfg  = (addr[APB_ADDR_W-1:6] == PAGE_CFG) && (cfg_idx != '0);
@@ -315,7 +338,7 @@ module nsn_acc
     endcase
   end
 
-  assign mapped = hit_fixed || hit_cfg || hit_buf;
+  assign mapped = hit_fixed || hit_cfg || hit_buf || mb_hit;
 
   // Registers that a run reads, frozen while it is busy
   always_comb begin
@@ -371,13 +394,19 @@ module nsn_acc
   logic if_err;
   logic if_refused_apb_r;
   logic if_refused_tap_r;
+  logic mb_load_pending;
+  logic mb_load_apb;
+  logic mb_cmd_pending;
+  logic chain_held;
+  logic mb_err;
 
-  // A start in flight counts as busy until the key-on manager reports it
-  assign run_busy = i_busy || reg_start_r || tap_start_r;
+  // A start or load command in flight counts as busy until the key-on
+  // manager reports it
+  assign run_busy = i_busy || reg_start_r || tap_start_r || mb_load_pending;
 
   // An in-system run is any run the TAP did not start
   assign tap_run = i_busy && (i_source == SRC_TAP);
-  assign foreign_run = (i_in_system && (i_source != SRC_TAP)) || reg_start_r || if_on;
+  assign foreign_run = (i_in_system && (i_source != SRC_TAP)) || reg_start_r || mb_load_apb || if_on;
 
   assign start_req = hit_ctrl && strb[0] && wdata[CTRL_START];
   assign abort_req = hit_ctrl && strb[0] && wdata[CTRL_ABORT];
@@ -400,7 +429,11 @@ module nsn_acc
   assign if_err = (if_enable_req && !if_enable_ok) ||
       (if_on && (config_reg || if_limit_reg || (start_req && !abort_req) || enter_req || exit_req));
 
-  assign wr_err = !mapped || (config_reg && run_busy) || ctrl_err || if_err;
+  // MBIST configuration, repair commands and window writes also wait for the chain
+  assign chain_held = i_chain_busy || mb_cmd_pending;
+  assign mb_err = (mb_guarded && (run_busy || if_on || chain_held)) || mb_cmd_err;
+
+  assign wr_err = !mapped || (config_reg && run_busy) || ctrl_err || if_err || mb_err;
   assign apb_wr_ok = wr_access && !wr_err;
 
   // The TAP controls runs through ATE_CTRL only, so it may not write CTRL
@@ -456,6 +489,54 @@ module nsn_acc
   end
 
   // ==========================================================================
+  // MBIST and repair registers
+  // ==========================================================================
+  logic [APB_DATA_W-1:0] mb_rd_value;
+
+  nsn_acc_mb #(
+      .NUM_MEMS(NUM_MEMS)
+  ) u_mb (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_addr          (addr),
+      .i_wdata         (wdata),
+      .i_strb          (strb),
+      .i_wr_ok         (wr_ok),
+      .i_apb_wr_ok     (apb_wr_ok),
+      .o_hit           (mb_hit),
+      .o_guarded       (mb_guarded),
+      .o_cmd_err       (mb_cmd_err),
+      .o_rd_value      (mb_rd_value),
+      .o_load_pending  (mb_load_pending),
+      .o_load_apb      (mb_load_apb),
+      .o_cmd_pending   (mb_cmd_pending),
+      .i_session       (session_r),
+      .i_mb_desc_we    (i_mb_desc_we),
+      .i_mb_desc_cfg   (i_mb_desc_cfg),
+      .o_mb_cfg        (o_mb_cfg),
+      .o_rep_load_cmd  (o_rep_load_cmd),
+      .o_rep_read_cmd  (o_rep_read_cmd),
+      .o_win_we        (o_win_we),
+      .o_win_word      (o_win_word),
+      .o_win_wdata     (o_win_wdata),
+      .i_win           (i_win),
+      .o_status_w1c    (o_status_w1c),
+      .i_st_loaded     (i_st_loaded),
+      .i_st_rep_ded    (i_st_rep_ded),
+      .i_st_rep_timeout(i_st_rep_timeout),
+      .i_st_soft_seen  (i_st_soft_seen),
+      .i_st_collar_fail(i_st_collar_fail),
+      .i_st_collar_idx (i_st_collar_idx),
+      .i_st_too_long   (i_st_too_long),
+      .i_st_read_done  (i_st_read_done),
+      .i_chain_busy    (i_chain_busy),
+      .i_mem_status    (i_mem_status),
+      .i_first         (i_first),
+      .i_run_len       (i_run_len),
+      .i_cycles        (i_cycles)
+  );
+
+  // ==========================================================================
   // Run registers
   // ==========================================================================
   logic [WDOG_W-1:0] start_wdog_r;
@@ -507,6 +588,7 @@ module nsn_acc
   logic ate_exit;
   logic ate_err;
   logic ate_ok;
+  logic tap_cfg_src_r;
   logic tap_abort_r;
 
   always_ff @(posedge i_clk) begin
@@ -543,18 +625,23 @@ module nsn_acc
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tap_start_r <= 1'b0;
-      tap_abort_r <= 1'b0;
+      tap_start_r   <= 1'b0;
+      tap_cfg_src_r <= 1'b0;
+      tap_abort_r   <= 1'b0;
     end else begin
       tap_start_r <= ate_ok && ate_start && !ate_abort;
       tap_abort_r <= ate_ok && ate_abort;
+      if (ate_ok && ate_start && !ate_abort) begin
+        tap_cfg_src_r <= op.data[ATE_CFG_SRC];
+      end
     end
   end
 
   // The TAP aborts only a run it started, and never an in-field session.
   // Its reset is a level, held until the run has ended.
-  assign o_tap_start = tap_start_r || (if_refused_tap_r && if_on);
-  assign o_tap_abort = tap_run && !if_on && (tap_abort_r || tap_rst);
+  assign o_tap_start   = tap_start_r || (if_refused_tap_r && if_on);
+  assign o_tap_cfg_src = tap_cfg_src_r;
+  assign o_tap_abort   = tap_run && !if_on && (tap_abort_r || tap_rst);
 
   // ==========================================================================
   // Compression session
@@ -750,17 +837,17 @@ module nsn_acc
   logic                  rd_buf_hi_r;
 
   always_comb begin
-    status_word                     = '0;
-    status_word[0]                  = i_busy;
-    status_word[1]                  = i_done;
-    status_word[2]                  = i_pass;
-    status_word[7:4]                = i_reason;
-    status_word[10:8]               = i_state;
-    status_word[STATUS_LOCKOUT]     = irq_status_r[IRQ_LOCKOUT];
-    status_word[13]                 = sec_seen_r;
-    status_word[14]                 = ded_seen_r;
-    status_word[STATUS_COMP_ACTIVE] = session_r;
-    status_word[17:16]              = i_source;
+    status_word                      = '0;
+    status_word[0]                   = i_busy;
+    status_word[1]                   = i_done;
+    status_word[2]                   = i_pass;
+    status_word[7:4]                 = i_reason;
+    status_word[STATUS_STATE_LSB+:4] = i_state;
+    status_word[STATUS_LOCKOUT]      = irq_status_r[IRQ_LOCKOUT];
+    status_word[13]                  = sec_seen_r;
+    status_word[14]                  = ded_seen_r;
+    status_word[STATUS_COMP_ACTIVE]  = session_r;
+    status_word[17:16]               = i_source;
   end
 
   always_comb begin
@@ -781,6 +868,8 @@ module nsn_acc
     rd_value = '0;
     if (hit_cfg) begin
       rd_value = cfg_read_words[cfg_idx];
+    end else if (mb_hit) begin
+      rd_value = mb_rd_value;
     end else begin
       unique case (addr)
         ADDR_ID:             rd_value = IDCODE;
@@ -978,6 +1067,18 @@ module nsn_acc
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_reg_start && !reg_start_r) || (o_tap_start && !tap_start_r) |-> if_on)
   else $error("nsn_acc: refused start passed on with in-field testing off");
+
+  a_mb_frozen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_ok && mb_guarded |-> !run_busy && !if_on && !chain_held)
+  else $error("nsn_acc: MBIST write accepted during a run, in-field testing or a chain operation");
+
+  a_rep_cmd_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rep_load_cmd || o_rep_read_cmd |-> $past(
+      !i_busy && !i_chain_busy && !if_on
+  ))
+  else $error("nsn_acc: repair command passed on during a run or a chain operation");
 
   a_session_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) session_tap_r |-> session_r)

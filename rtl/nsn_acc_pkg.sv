@@ -67,6 +67,7 @@ package nsn_acc_pkg;
   localparam int unsigned ATE_ABORT = 1;
   localparam int unsigned ATE_COMP_ENTER = 2;
   localparam int unsigned ATE_COMP_EXIT = 3;
+  localparam int unsigned ATE_CFG_SRC = 4;
 
   // ATE_CTRL, captured
   localparam int unsigned ATE_DONE_BIT = 0;
@@ -106,5 +107,16 @@ package nsn_acc_pkg;
     logic              lockout;
     logic [MISR_W-1:0] data;
   } tap_rsp_t;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+  function automatic logic [APB_DATA_W-1:0] merge_bytes(input logic [APB_DATA_W-1:0] old_value,
+                                                        input logic [APB_DATA_W-1:0] new_value,
+                                                        input logic [3:0] strobe);
+    for (int b = 0; b < 4; b++) begin
+      merge_bytes[8*b+:8] = strobe[b] ? new_value[8*b+:8] : old_value[8*b+:8];
+    end
+  endfunction
 
 endpackage

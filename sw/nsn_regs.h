@@ -37,7 +37,7 @@
 #define NSN_STATUS_REASON_SHIFT         4u
 #define NSN_STATUS_REASON_MASK          0x000000F0u
 #define NSN_STATUS_STATE_SHIFT          8u
-#define NSN_STATUS_STATE_MASK           0x00000700u
+#define NSN_STATUS_STATE_MASK           0x00000F00u
 #define NSN_STATUS_LOCKOUT_SHIFT        12u
 #define NSN_STATUS_LOCKOUT_MASK         0x00001000u
 #define NSN_STATUS_SEC_SEEN_SHIFT       13u
@@ -58,6 +58,8 @@
 #define NSN_STATE_PRST                  5u
 #define NSN_STATE_DONE                  6u
 #define NSN_STATE_RECOVER               7u
+#define NSN_STATE_MBIST                 8u
+#define NSN_STATE_LOAD                  9u
 
 /* Verdict reasons in STATUS.REASON */
 #define NSN_REASON_NONE                 0u
@@ -74,6 +76,8 @@
 #define NSN_REASON_CRC                  11u
 #define NSN_REASON_MISSED               12u
 #define NSN_REASON_SLICE_WDOG           13u
+#define NSN_REASON_MBIST                14u
+#define NSN_REASON_REP_LOAD             15u
 
 /* ==========================================================================
  * Interrupts
@@ -330,6 +334,185 @@
 #define NSN_CKPT_BUF_ENTRIES            32u
 #define NSN_CKPT_BUF_LO_OFFSET(e)       (NSN_CKPT_BUF_OFFSET + 8u * (unsigned)(e))
 #define NSN_CKPT_BUF_HI_OFFSET(e)       (NSN_CKPT_BUF_OFFSET + 4u + 8u * (unsigned)(e))
+
+/* ==========================================================================
+ * Memory BIST configuration, MB_CFGn at 0x200 + 4n for n = 0 to 6
+ * ========================================================================== */
+#define NSN_MB_CFG0_OFFSET                  0x200u
+#define NSN_MB_CFG0_CONTENT_SHIFT           0u
+#define NSN_MB_CFG0_CONTENT_MASK            0x00000003u
+#define NSN_MB_CFG0_REP_SRC_SHIFT           2u
+#define NSN_MB_CFG0_REP_SRC_MASK            0x0000000Cu
+#define NSN_MB_CFG0_SOFT_EN_SHIFT           4u
+#define NSN_MB_CFG0_SOFT_EN_MASK            0x00000010u
+#define NSN_MB_CFG0_ROW_FAST_SHIFT          5u
+#define NSN_MB_CFG0_ROW_FAST_MASK           0x00000020u
+#define NSN_MB_CFG0_BG_SHIFT                8u
+#define NSN_MB_CFG0_BG_MASK                 0x00000F00u
+#define NSN_MB_CFG0_RESET                   0x00000314u
+
+/* Run content in MB_CFG0.CONTENT */
+#define NSN_MB_CONTENT_LBIST                0u
+#define NSN_MB_CONTENT_MBIST                1u
+#define NSN_MB_CONTENT_MBIST_LBIST          2u
+
+/* Repair source in MB_CFG0.REP_SRC */
+#define NSN_MB_REP_SRC_OFF                  0u
+#define NSN_MB_REP_SRC_FUSES                1u
+#define NSN_MB_REP_SRC_CURRENT              2u
+
+/* Background codes, MB_CFG0.BG bit (BG_SHIFT + code) selects code */
+#define NSN_MB_BG_SOLID                     0u
+#define NSN_MB_BG_CHECKERBOARD              1u
+#define NSN_MB_BG_ROW_STRIPE                2u
+#define NSN_MB_BG_COLUMN_STRIPE             3u
+
+/* Element table, element e in MB_CFG(1 + e / 2) bits 16(e mod 2) + 15:16(e mod 2) */
+#define NSN_MB_CFG1_OFFSET                  0x204u
+#define NSN_MB_CFG1_RESET                   0x500C4002u
+#define NSN_MB_CFG2_OFFSET                  0x208u
+#define NSN_MB_CFG2_RESET                   0x900C5009u
+#define NSN_MB_CFG3_OFFSET                  0x20Cu
+#define NSN_MB_CFG3_RESET                   0x40009009u
+#define NSN_MB_CFG4_OFFSET                  0x210u
+#define NSN_MB_CFG4_RESET                   0x00004002u
+#define NSN_MB_ELEMS                        8u
+#define NSN_MB_ELEM_OFFSET(e)               (NSN_MB_CFG1_OFFSET + 4u * ((unsigned)(e) / 2u))
+#define NSN_MB_ELEM_SHIFT(e)                (16u * ((unsigned)(e) % 2u))
+#define NSN_MB_ELEM_MASK(e)                 (0xFFFFu << NSN_MB_ELEM_SHIFT(e))
+
+/* Fields of one 16-bit element */
+#define NSN_MB_ELEM_KIND_SHIFT              14u
+#define NSN_MB_ELEM_KIND_MASK               0x0000C000u
+#define NSN_MB_ELEM_COUNT_SHIFT             12u
+#define NSN_MB_ELEM_COUNT_MASK              0x00003000u
+#define NSN_MB_ELEM_OPS_SHIFT               0u
+#define NSN_MB_ELEM_OPS_MASK                0x000000FFu
+#define NSN_MB_ELEM_LENGTH_SHIFT            0u
+#define NSN_MB_ELEM_LENGTH_MASK             0x00003FFFu
+#define NSN_MB_ELEM_OP_SHIFT(i)             (2u * (unsigned)(i))
+#define NSN_MB_ELEM_OP_MASK(i)              (0x3u << NSN_MB_ELEM_OP_SHIFT(i))
+
+/* Element kinds and operations */
+#define NSN_MB_KIND_NONE                    0u
+#define NSN_MB_KIND_UP                      1u
+#define NSN_MB_KIND_DOWN                    2u
+#define NSN_MB_KIND_PAUSE                   3u
+#define NSN_MB_OP_R0                        0u
+#define NSN_MB_OP_R1                        1u
+#define NSN_MB_OP_W0                        2u
+#define NSN_MB_OP_W1                        3u
+
+/* Groups and enables */
+#define NSN_MB_CFG5_OFFSET                  0x214u
+#define NSN_MB_CFG5_RESET                   0u
+#define NSN_MB_CFG5_GROUP_SHIFT(k)          (2u * (unsigned)(k))
+#define NSN_MB_CFG5_GROUP_MASK(k)           (0x3u << NSN_MB_CFG5_GROUP_SHIFT(k))
+#define NSN_MB_CFG6_OFFSET                  0x218u
+#define NSN_MB_CFG6_MEM_EN_SHIFT            0u
+#define NSN_MB_CFG6_MEM_EN_MASK             0x0000FFFFu
+
+/* ==========================================================================
+ * Memory BIST results
+ * ========================================================================== */
+#define NSN_MB_STATUS_OFFSET                0x220u
+#define NSN_MB_STATUS_LOADED_SHIFT          0u
+#define NSN_MB_STATUS_LOADED_MASK           0x00000001u
+#define NSN_MB_STATUS_REP_DED_SHIFT         1u
+#define NSN_MB_STATUS_REP_DED_MASK          0x00000002u
+#define NSN_MB_STATUS_REP_TIMEOUT_SHIFT     2u
+#define NSN_MB_STATUS_REP_TIMEOUT_MASK      0x00000004u
+#define NSN_MB_STATUS_SOFT_SEEN_SHIFT       3u
+#define NSN_MB_STATUS_SOFT_SEEN_MASK        0x00000008u
+#define NSN_MB_STATUS_COLLAR_FAIL_SHIFT     4u
+#define NSN_MB_STATUS_COLLAR_FAIL_MASK      0x00000010u
+#define NSN_MB_STATUS_COLLAR_IDX_SHIFT      8u
+#define NSN_MB_STATUS_COLLAR_IDX_MASK       0x00000F00u
+#define NSN_MB_STATUS_TOO_LONG_SHIFT        12u
+#define NSN_MB_STATUS_TOO_LONG_MASK         0x00001000u
+#define NSN_MB_STATUS_CHAIN_BUSY_SHIFT      13u
+#define NSN_MB_STATUS_CHAIN_BUSY_MASK       0x00002000u
+#define NSN_MB_STATUS_READ_DONE_SHIFT       14u
+#define NSN_MB_STATUS_READ_DONE_MASK        0x00004000u
+#define NSN_MB_STATUS_W1C_MASK              0x0000000Eu
+
+/* Memory k in MB_MEM_STATUS(k / 8) bits 4(k mod 8) + 2:4(k mod 8) */
+#define NSN_MB_MEM_STATUS0_OFFSET           0x224u
+#define NSN_MB_MEM_STATUS1_OFFSET           0x228u
+#define NSN_MB_MEM_STATUS_PER_REG           8u
+#define NSN_MB_MEM_STATUS_OFFSET(k)         (NSN_MB_MEM_STATUS0_OFFSET + 4u * ((unsigned)(k) / 8u))
+#define NSN_MB_MEM_STATUS_SHIFT(k)          (4u * ((unsigned)(k) % 8u))
+#define NSN_MB_MEM_STATUS_MASK(k)           (0x7u << NSN_MB_MEM_STATUS_SHIFT(k))
+
+/* Memory status codes */
+#define NSN_MEM_NOT_TESTED                  0u
+#define NSN_MEM_PASS                        1u
+#define NSN_MEM_PASS_FUSE                   2u
+#define NSN_MEM_PASS_SOFT                   3u
+#define NSN_MEM_FAIL_REPAIRABLE             4u
+#define NSN_MEM_UNREPAIRABLE                5u
+
+#define NSN_MB_FIRST_FAIL_OFFSET            0x22Cu
+#define NSN_MB_FIRST_FAIL_MEM_SHIFT         0u
+#define NSN_MB_FIRST_FAIL_MEM_MASK          0x0000000Fu
+#define NSN_MB_FIRST_FAIL_PASS_SHIFT        4u
+#define NSN_MB_FIRST_FAIL_PASS_MASK         0x00000010u
+#define NSN_MB_FIRST_FAIL_BG_SHIFT          5u
+#define NSN_MB_FIRST_FAIL_BG_MASK           0x00000060u
+#define NSN_MB_FIRST_FAIL_ELEMENT_SHIFT     7u
+#define NSN_MB_FIRST_FAIL_ELEMENT_MASK      0x00000380u
+#define NSN_MB_FIRST_FAIL_OP_SHIFT          10u
+#define NSN_MB_FIRST_FAIL_OP_MASK           0x00000C00u
+#define NSN_MB_FIRST_FAIL_VALID_SHIFT       31u
+#define NSN_MB_FIRST_FAIL_VALID_MASK        0x80000000u
+#define NSN_MB_FIRST_ADDR_OFFSET            0x230u
+#define NSN_MB_FIRST_ADDR_ADDR_SHIFT        0u
+#define NSN_MB_FIRST_ADDR_ADDR_MASK         0x0000FFFFu
+#define NSN_MB_RUN_LEN_OFFSET               0x234u
+#define NSN_MB_CYCLES_OFFSET                0x238u
+
+/* ==========================================================================
+ * Repair
+ * ========================================================================== */
+#define NSN_REP_CTRL_OFFSET                 0x23Cu
+#define NSN_REP_CTRL_LOAD_SHIFT             0u
+#define NSN_REP_CTRL_LOAD_MASK              0x00000001u
+#define NSN_REP_CTRL_READ_SHIFT             1u
+#define NSN_REP_CTRL_READ_MASK              0x00000002u
+
+/* Window, record of memory k at 0x300 + 8k (bits 31:0) and 0x304 + 8k (63:32) */
+#define NSN_REP_WIN_OFFSET                  0x300u
+#define NSN_REP_WIN_ENTRIES                 16u
+#define NSN_REP_WIN_LO_OFFSET(k)            (NSN_REP_WIN_OFFSET + 8u * (unsigned)(k))
+#define NSN_REP_WIN_HI_OFFSET(k)            (NSN_REP_WIN_OFFSET + 4u + 8u * (unsigned)(k))
+
+/* Repair record, fields of the low and the high word */
+#define NSN_REP_LO_ROW0_SHIFT               0u
+#define NSN_REP_LO_ROW0_MASK                0x0000FFFFu
+#define NSN_REP_LO_ROW1_SHIFT               16u
+#define NSN_REP_LO_ROW1_MASK                0xFFFF0000u
+#define NSN_REP_HI_COL0_SHIFT               0u
+#define NSN_REP_HI_COL0_MASK                0x00000FFFu
+#define NSN_REP_HI_COL1_SHIFT               12u
+#define NSN_REP_HI_COL1_MASK                0x00FFF000u
+#define NSN_REP_HI_FAIL_SEEN_SHIFT          24u
+#define NSN_REP_HI_FAIL_SEEN_MASK           0x01000000u
+#define NSN_REP_HI_NO_SOLUTION_SHIFT        25u
+#define NSN_REP_HI_NO_SOLUTION_MASK         0x02000000u
+#define NSN_REP_HI_SPARE_ROWS_SHIFT         26u
+#define NSN_REP_HI_SPARE_ROWS_MASK          0x0C000000u
+#define NSN_REP_HI_SPARE_COLS_SHIFT         28u
+#define NSN_REP_HI_SPARE_COLS_MASK          0x30000000u
+
+/* Row and column entries, after the shift of their record field */
+#define NSN_REP_ROW_VALID_SHIFT             15u
+#define NSN_REP_ROW_VALID_MASK              0x00008000u
+#define NSN_REP_ROW_ADDR_SHIFT              0u
+#define NSN_REP_ROW_ADDR_MASK               0x00007FFFu
+#define NSN_REP_COL_VALID_SHIFT             11u
+#define NSN_REP_COL_VALID_MASK              0x00000800u
+#define NSN_REP_COL_IO_SHIFT                0u
+#define NSN_REP_COL_IO_MASK                 0x000000FFu
 
 /* ==========================================================================
  * Field access

@@ -12,73 +12,99 @@ module tb_nsn_acc;
   localparam logic [31:0] IDCODE = 32'h1A5B_1001;
   localparam logic [WDOG_W-1:0] START_WDOG_RST = 32'h0012_3457;
   localparam logic [WDOG_W-1:0] RUN_WDOG_RST = 32'h0089_ABCD;
+  localparam int unsigned NUM_MEMS = 3;
   localparam int unsigned WATCHDOG = 200_000;
   localparam int unsigned MAX_WAIT = 8;
 
   // ==========================================================================
   // DUT
   // ==========================================================================
-  logic                        clk;
-  logic                        rst_n;
-  logic                        psel;
-  logic                        penable;
-  logic                        pwrite;
-  logic       [APB_ADDR_W-1:0] paddr;
-  logic       [APB_DATA_W-1:0] pwdata;
-  logic       [           3:0] pstrb;
-  logic       [           2:0] pprot;
-  logic       [APB_DATA_W-1:0] prdata;
-  logic                        pready;
-  logic                        pslverr;
-  logic                        tdo;
-  logic                        tdo_en;
-  cfg_t                        cfg;
-  logic                        desc_we;
-  cfg_t                        desc_cfg;
-  logic       [    WDOG_W-1:0] start_wdog;
-  logic       [    WDOG_W-1:0] run_wdog;
-  logic       [    RING_W-1:0] reg_seed;
-  logic       [    MISR_W-1:0] reg_golden;
-  logic                        reg_golden_en;
-  logic                        reg_start;
-  logic                        reg_cfg_src;
-  logic                        reg_abort;
-  logic                        tap_start;
-  logic                        tap_abort;
-  logic                        irq;
-  logic                        busy;
-  logic                        done;
-  logic                        pass;
-  reason_e                     reason;
-  logic       [           2:0] state;
-  start_src_e                  source;
-  logic                        run_start;
-  logic       [     PAT_W-1:0] pat_done;
-  logic       [    MISR_W-1:0] sig;
-  logic                        first_fail_vld;
-  logic       [   CNT16_W-1:0] first_fail_idx;
-  logic       [   CNT16_W-1:0] ckpt_count;
-  logic       [CKPT_IDX_W-1:0] buf_raddr;
-  logic       [    MISR_W-1:0] buf_rdata;
-  logic       [   CNT16_W-1:0] sec_count;
-  logic                        sec_addr_vld;
-  logic       [OTP_ADDR_W-1:0] sec_addr;
-  logic                        ded_addr_vld;
-  logic       [OTP_ADDR_W-1:0] ded_addr;
-  logic                        sec_event;
-  logic                        ded_event;
-  if_cfg_t                     if_cfg;
-  logic                        if_clear;
-  if_status_t                  if_status;
-  logic                        if_disable;
-  logic                        if_active;
+  logic                         clk;
+  logic                         rst_n;
+  logic                         psel;
+  logic                         penable;
+  logic                         pwrite;
+  logic        [APB_ADDR_W-1:0] paddr;
+  logic        [APB_DATA_W-1:0] pwdata;
+  logic        [           3:0] pstrb;
+  logic        [           2:0] pprot;
+  logic        [APB_DATA_W-1:0] prdata;
+  logic                         pready;
+  logic                         pslverr;
+  logic                         tdo;
+  logic                         tdo_en;
+  cfg_t                         cfg;
+  logic                         desc_we;
+  cfg_t                         desc_cfg;
+  logic        [    WDOG_W-1:0] start_wdog;
+  logic        [    WDOG_W-1:0] run_wdog;
+  logic        [    RING_W-1:0] reg_seed;
+  logic        [    MISR_W-1:0] reg_golden;
+  logic                         reg_golden_en;
+  logic                         reg_start;
+  logic                         reg_cfg_src;
+  logic                         reg_abort;
+  logic                         tap_start;
+  logic                         tap_cfg_src;
+  logic                         tap_abort;
+  logic                         irq;
+  logic                         busy;
+  logic                         done;
+  logic                         pass;
+  reason_e                      reason;
+  logic        [           3:0] state;
+  start_src_e                   source;
+  logic                         run_start;
+  logic        [     PAT_W-1:0] pat_done;
+  logic        [    MISR_W-1:0] sig;
+  logic                         first_fail_vld;
+  logic        [   CNT16_W-1:0] first_fail_idx;
+  logic        [   CNT16_W-1:0] ckpt_count;
+  logic        [CKPT_IDX_W-1:0] buf_raddr;
+  logic        [    MISR_W-1:0] buf_rdata;
+  logic        [   CNT16_W-1:0] sec_count;
+  logic                         sec_addr_vld;
+  logic        [OTP_ADDR_W-1:0] sec_addr;
+  logic                         ded_addr_vld;
+  logic        [OTP_ADDR_W-1:0] ded_addr;
+  logic                         sec_event;
+  logic                         ded_event;
+  if_cfg_t                      if_cfg;
+  logic                         if_clear;
+  if_status_t                   if_status;
+  logic                         if_disable;
+  logic                         if_active;
+  logic                         mb_desc_we;
+  mb_cfg_t                      mb_desc_cfg;
+  mb_cfg_t                      mb_cfg;
+  logic                         rep_load_cmd;
+  logic                         rep_read_cmd;
+  logic                         win_we;
+  logic        [   MEM_IDX_W:0] win_word;
+  logic        [APB_DATA_W-1:0] win_wdata;
+  rep_rec_t    [  MAX_MEMS-1:0] win;
+  logic        [           2:0] status_w1c;
+  logic                         st_loaded;
+  logic                         st_rep_ded;
+  logic                         st_rep_timeout;
+  logic                         st_soft_seen;
+  logic                         st_collar_fail;
+  logic        [ MEM_IDX_W-1:0] st_collar_idx;
+  logic                         st_too_long;
+  logic                         st_read_done;
+  logic                         chain_busy;
+  mem_status_e [  MAX_MEMS-1:0] mem_status;
+  mb_first_t                    first;
+  logic        [APB_DATA_W-1:0] run_len;
+  logic        [APB_DATA_W-1:0] mb_cycles;
 
   // The token limit resets to the start watchdog's value, as in nsn_top
   nsn_acc #(
       .IDCODE        (IDCODE),
       .START_WDOG_RST(START_WDOG_RST),
       .RUN_WDOG_RST  (RUN_WDOG_RST),
-      .IF_TOKEN_RST  (START_WDOG_RST)
+      .IF_TOKEN_RST  (START_WDOG_RST),
+      .NUM_MEMS      (NUM_MEMS)
   ) u_dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
@@ -110,6 +136,7 @@ module tb_nsn_acc;
       .o_reg_cfg_src   (reg_cfg_src),
       .o_reg_abort     (reg_abort),
       .o_tap_start     (tap_start),
+      .o_tap_cfg_src   (tap_cfg_src),
       .o_tap_abort     (tap_abort),
       .o_irq           (irq),
       .i_busy          (busy),
@@ -138,7 +165,30 @@ module tb_nsn_acc;
       .o_if_clear      (if_clear),
       .i_if_status     (if_status),
       .i_if_disable    (if_disable),
-      .i_if_active     (if_active)
+      .i_if_active     (if_active),
+      .i_mb_desc_we    (mb_desc_we),
+      .i_mb_desc_cfg   (mb_desc_cfg),
+      .o_mb_cfg        (mb_cfg),
+      .o_rep_load_cmd  (rep_load_cmd),
+      .o_rep_read_cmd  (rep_read_cmd),
+      .o_win_we        (win_we),
+      .o_win_word      (win_word),
+      .o_win_wdata     (win_wdata),
+      .i_win           (win),
+      .o_status_w1c    (status_w1c),
+      .i_st_loaded     (st_loaded),
+      .i_st_rep_ded    (st_rep_ded),
+      .i_st_rep_timeout(st_rep_timeout),
+      .i_st_soft_seen  (st_soft_seen),
+      .i_st_collar_fail(st_collar_fail),
+      .i_st_collar_idx (st_collar_idx),
+      .i_st_too_long   (st_too_long),
+      .i_st_read_done  (st_read_done),
+      .i_chain_busy    (chain_busy),
+      .i_mem_status    (mem_status),
+      .i_first         (first),
+      .i_run_len       (run_len),
+      .i_cycles        (mb_cycles)
   );
 
   // ==========================================================================
@@ -164,7 +214,51 @@ module tb_nsn_acc;
     buf_rdata <= buf_mem[buf_raddr];
   end
 
+  // Repair window of nsn_mbist: word 2k is bits 31:0 of record k, 2k + 1
+  // bits 63:32
+  always @(posedge clk) begin
+    if (win_we) begin
+      win[win_word[MEM_IDX_W:1]][32*win_word[0]+:32] <= win_wdata;
+    end
+  end
+
   // Pulse monitors
+  int unsigned       load_pulses;
+  int unsigned       read_pulses;
+  int unsigned       win_writes;
+  logic        [2:0] w1c_seen;
+  logic              w1c_d;
+
+  initial begin
+    load_pulses = 0;
+    read_pulses = 0;
+    win_writes  = 0;
+    w1c_seen    = '0;
+    w1c_d       = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rep_load_cmd) begin
+      load_pulses <= load_pulses + 1;
+    end
+    if (rep_read_cmd) begin
+      read_pulses <= read_pulses + 1;
+    end
+    if (win_we) begin
+      win_writes <= win_writes + 1;
+    end
+    if (rep_load_cmd && rep_read_cmd) begin
+      errors++;
+      $error("tb_nsn_acc: load and readout commands together");
+    end
+    if (w1c_d && (status_w1c != '0)) begin
+      errors++;
+      $error("tb_nsn_acc: o_status_w1c longer than one cycle");
+    end
+    w1c_seen <= w1c_seen | status_w1c;
+    w1c_d    <= (status_w1c != '0);
+  end
+
   int unsigned start_pulses;
   int unsigned abort_pulses;
   int unsigned clear_pulses;
@@ -637,7 +731,152 @@ module tb_nsn_acc;
     check(!cfg.comp_mode, {"compression session entered ", what});
     check_all_rw();
     check_if_rw();
+    check_mb_refusals(what);
   endtask
+
+  // ==========================================================================
+  // MBIST registers
+  // ==========================================================================
+  localparam int unsigned MB_WORDS = 7;
+  localparam logic [31:0] MEM_BITS = 32'((64'd1 << NUM_MEMS) - 1);
+  localparam logic [31:0] ELEM_BITS = NSN_MB_ELEM_KIND_MASK | NSN_MB_ELEM_COUNT_MASK
+      | NSN_MB_ELEM_OPS_MASK | NSN_MB_ELEM_LENGTH_MASK;
+
+  logic [31:0] mb_model[MB_WORDS];
+  logic [63:0] win_model[NSN_REP_WIN_ENTRIES];
+
+  function automatic logic [11:0] mb_addr(input int unsigned n);
+    unique case (n)
+      0:       return NSN_MB_CFG0_OFFSET;
+      1:       return NSN_MB_CFG1_OFFSET;
+      2:       return NSN_MB_CFG2_OFFSET;
+      3:       return NSN_MB_CFG3_OFFSET;
+      4:       return NSN_MB_CFG4_OFFSET;
+      5:       return NSN_MB_CFG5_OFFSET;
+      default: return NSN_MB_CFG6_OFFSET;
+    endcase
+  endfunction
+
+  // Bits of MB_CFGn that hold a field; enables above NUM_MEMS read 0
+  function automatic logic [31:0] mb_word_mask(input int unsigned n);
+    unique case (n)
+      0:
+      return NSN_MB_CFG0_CONTENT_MASK | NSN_MB_CFG0_REP_SRC_MASK | NSN_MB_CFG0_SOFT_EN_MASK
+          | NSN_MB_CFG0_ROW_FAST_MASK | NSN_MB_CFG0_BG_MASK;
+      1, 2, 3, 4: return ELEM_BITS | (ELEM_BITS << 16);
+      5: return '1;
+      default: return NSN_MB_CFG6_MEM_EN_MASK & MEM_BITS;
+    endcase
+  endfunction
+
+  task automatic reset_mb_model();
+    mb_model[0] = NSN_MB_CFG0_RESET;
+    mb_model[1] = NSN_MB_CFG1_RESET;
+    mb_model[2] = NSN_MB_CFG2_RESET;
+    mb_model[3] = NSN_MB_CFG3_RESET;
+    mb_model[4] = NSN_MB_CFG4_RESET;
+    mb_model[5] = NSN_MB_CFG5_RESET;
+    mb_model[6] = MEM_BITS;
+  endtask
+
+  // The record port against the model, field by field
+  task automatic check_mb_port();
+    check_eq(32'(mb_cfg.content), field(
+             mb_model[0], NSN_MB_CFG0_CONTENT_MASK, NSN_MB_CFG0_CONTENT_SHIFT), "o_mb_cfg.content");
+    check_eq(32'(mb_cfg.rep_src), field(
+             mb_model[0], NSN_MB_CFG0_REP_SRC_MASK, NSN_MB_CFG0_REP_SRC_SHIFT), "o_mb_cfg.rep_src");
+    check_eq(32'(mb_cfg.soft_en), field(
+             mb_model[0], NSN_MB_CFG0_SOFT_EN_MASK, NSN_MB_CFG0_SOFT_EN_SHIFT), "o_mb_cfg.soft_en");
+    check_eq(32'(mb_cfg.row_fast), field(
+             mb_model[0], NSN_MB_CFG0_ROW_FAST_MASK, NSN_MB_CFG0_ROW_FAST_SHIFT),
+             "o_mb_cfg.row_fast");
+    check_eq(32'(mb_cfg.bg_sel), field(mb_model[0], NSN_MB_CFG0_BG_MASK, NSN_MB_CFG0_BG_SHIFT),
+             "o_mb_cfg.bg_sel");
+    for (int unsigned e = 0; e < MB_ELEMS; e++) begin
+      check_eq(32'(mb_cfg.elems[e]), field(mb_model[1+e/2], 32'hFFFF << (16 * (e % 2)), 16 * (e % 2)
+               ), $sformatf("o_mb_cfg element %0d", e));
+    end
+    check_eq(32'(mb_cfg.group), mb_model[5], "o_mb_cfg.group");
+    check_eq(32'(mb_cfg.mem_en), field(
+             mb_model[6], NSN_MB_CFG6_MEM_EN_MASK, NSN_MB_CFG6_MEM_EN_SHIFT), "o_mb_cfg.mem_en");
+  endtask
+
+  task automatic check_mb_rw();
+    for (int unsigned n = 0; n < MB_WORDS; n++) begin
+      read_expect(mb_addr(n), mb_model[n]);
+    end
+    check_mb_port();
+  endtask
+
+  task automatic write_mb(input int unsigned n, input logic [31:0] data, input logic [3:0] strb);
+    write_ok(mb_addr(n), data, strb);
+    mb_model[n] = strobe_merge(mb_model[n], data, strb) & mb_word_mask(n);
+  endtask
+
+  function automatic logic [11:0] win_addr(input int unsigned k, input bit high);
+    return NSN_REP_WIN_OFFSET + 12'(k) * NSN_REP_WIN_STRIDE + (high ? NSN_REP_WIN_HI_DELTA : '0);
+  endfunction
+
+  task automatic write_win(input int unsigned k, input bit high, input logic [31:0] data,
+                           input logic [3:0] strb);
+    write_ok(win_addr(k, high), data, strb);
+    win_model[k][32*high+:32] = strobe_merge(win_model[k][32*high+:32], data, strb);
+  endtask
+
+  task automatic check_win();
+    for (int unsigned k = 0; k < NUM_MEMS; k++) begin
+      read_expect(win_addr(k, 1'b0), win_model[k][31:0]);
+      read_expect(win_addr(k, 1'b1), win_model[k][63:32]);
+      check(win[k] === win_model[k], $sformatf("window record %0d", k));
+    end
+  endtask
+
+  // Every write that a run, in-field testing or a chain operation refuses:
+  // PSLVERR, no change, no command, no window write
+  task automatic check_mb_refusals(input string what);
+    int unsigned loads;
+    int unsigned reads;
+    int unsigned writes;
+    loads  = load_pulses;
+    reads  = read_pulses;
+    writes = win_writes;
+    for (int unsigned n = 0; n < MB_WORDS; n++) begin
+      write_err(mb_addr(n), $urandom);
+    end
+    for (int unsigned k = 0; k < NUM_MEMS; k++) begin
+      write_err(win_addr(k, 1'($urandom)), $urandom);
+    end
+    write_err(NSN_REP_CTRL_OFFSET, NSN_REP_CTRL_LOAD_MASK);
+    write_err(NSN_REP_CTRL_OFFSET, NSN_REP_CTRL_READ_MASK);
+    write_err(NSN_REP_CTRL_OFFSET, '0);
+    repeat (3) @(negedge clk);
+    check(load_pulses == loads && read_pulses == reads, {"repair command passed on ", what});
+    check(win_writes == writes, {"window written ", what});
+    check_mb_rw();
+    check_win();
+  endtask
+
+  function automatic logic [31:0] mb_status_word();
+    return (32'(st_loaded) << NSN_MB_STATUS_LOADED_SHIFT)
+        | (32'(st_rep_ded) << NSN_MB_STATUS_REP_DED_SHIFT)
+        | (32'(st_rep_timeout) << NSN_MB_STATUS_REP_TIMEOUT_SHIFT)
+        | (32'(st_soft_seen) << NSN_MB_STATUS_SOFT_SEEN_SHIFT)
+        | (32'(st_collar_fail) << NSN_MB_STATUS_COLLAR_FAIL_SHIFT)
+        | (32'(st_collar_idx) << NSN_MB_STATUS_COLLAR_IDX_SHIFT)
+        | (32'(st_too_long) << NSN_MB_STATUS_TOO_LONG_SHIFT)
+        | (32'(chain_busy) << NSN_MB_STATUS_CHAIN_BUSY_SHIFT)
+        | (32'(st_read_done) << NSN_MB_STATUS_READ_DONE_SHIFT);
+  endfunction
+
+  function automatic logic [31:0] mem_status_word(input int unsigned reg_index);
+    logic [31:0] word;
+    word = '0;
+    for (int unsigned k = 0; k < NSN_MB_MEM_STATUS_PER_REG; k++) begin
+      word |= (32'(mem_status[NSN_MB_MEM_STATUS_PER_REG*reg_index+k]) << (NSN_MB_MEM_STATUS_STRIDE * k))
+          & (NSN_MB_MEM_STATUS_FIELD << (NSN_MB_MEM_STATUS_STRIDE * k));
+    end
+    return word;
+  endfunction
 
   // ==========================================================================
   // Test sequence
@@ -656,8 +895,11 @@ module tb_nsn_acc;
       12'h0EC,
       12'h0F0,
       12'h0FC,
-      12'h200,
-      12'h204,
+      12'h21C,
+      12'h240,
+      12'h2FC,
+      12'h380,
+      12'h3FC,
       12'h400,
       12'hFFC
   };
@@ -669,6 +911,7 @@ module tb_nsn_acc;
     int unsigned        starts;
     int unsigned        aborts;
     int unsigned        count;
+    logic        [ 3:0] strobe;
 
     errors         = 0;
     rst_n          = 1'b0;
@@ -703,6 +946,26 @@ module tb_nsn_acc;
     if_status      = '0;
     if_disable     = 1'b0;
     if_active      = 1'b0;
+    mb_desc_we     = 1'b0;
+    mb_desc_cfg    = '0;
+    st_loaded      = 1'b0;
+    st_rep_ded     = 1'b0;
+    st_rep_timeout = 1'b0;
+    st_soft_seen   = 1'b0;
+    st_collar_fail = 1'b0;
+    st_collar_idx  = '0;
+    st_too_long    = 1'b0;
+    st_read_done   = 1'b0;
+    chain_busy     = 1'b0;
+    mem_status     = '0;
+    first          = '0;
+    run_len        = '0;
+    mb_cycles      = '0;
+    // Records above NUM_MEMS hold junk that must never be read
+    for (int k = 0; k < MAX_MEMS; k++) begin
+      win[k]       = (k < NUM_MEMS) ? '0 : {$urandom, $urandom};
+      win_model[k] = '0;
+    end
     for (int e = 0; e < CKPT_ENTRIES; e++) begin
       buf_mem[e] = {$urandom, $urandom};
     end
@@ -738,6 +1001,7 @@ module tb_nsn_acc;
     golden_en_model  = 1'b0;
     irq_enable_model = '0;
     reset_if_model();
+    reset_mb_model();
 
     read_expect(NSN_ID_OFFSET, IDCODE);
     read_expect(NSN_MARKER_OFFSET, NSN_MARKER_VALUE);
@@ -755,6 +1019,18 @@ module tb_nsn_acc;
     check(!if_clear, "o_if_clear quiet after reset");
     check(!irq && !reg_start && !reg_abort, "run control idle after reset");
     check(!tdo && !tdo_en && !tap_start && !tap_abort, "TAP outputs quiet");
+    check_mb_rw();
+    check_win();
+    read_expect(NSN_MB_STATUS_OFFSET, '0);
+    read_expect(NSN_MB_MEM_STATUS0_OFFSET, '0);
+    read_expect(NSN_MB_MEM_STATUS1_OFFSET, '0);
+    read_expect(NSN_MB_FIRST_FAIL_OFFSET, '0);
+    read_expect(NSN_MB_FIRST_ADDR_OFFSET, '0);
+    read_expect(NSN_MB_RUN_LEN_OFFSET, '0);
+    read_expect(NSN_MB_CYCLES_OFFSET, '0);
+    read_expect(NSN_REP_CTRL_OFFSET, '0);
+    check(!rep_load_cmd && !rep_read_cmd && !win_we && status_w1c == '0,
+          "repair outputs quiet after reset");
 
     // ------------------------------------------------------------------------
     // Read and write, full and partial strobes
@@ -786,6 +1062,21 @@ module tb_nsn_acc;
     end
     check_all_rw();
 
+    // Window entries of memories at or above NUM_MEMS are unmapped
+    count = win_writes;
+    for (int unsigned k = NUM_MEMS; k < NSN_REP_WIN_ENTRIES; k++) begin
+      for (int unsigned high = 0; high < 2; high++) begin
+        apb_read(win_addr(k, 1'(high)), data, err);
+        check(err, $sformatf("read of window entry %0d without PSLVERR", k));
+        check_eq(data, '0, $sformatf("read of window entry %0d", k));
+        write_err(win_addr(k, 1'(high)), $urandom);
+      end
+    end
+    repeat (2) @(negedge clk);
+    check(win_writes == count, "write of an unmapped window entry reached the window");
+    check_mb_rw();
+    check_win();
+
     // Byte lanes 1:0 of the address are ignored
     write_ok(NSN_SEED_LO_OFFSET | 12'h3, 32'hA5A5_0001);
     seed_model[31:0] = 32'hA5A5_0001;
@@ -799,6 +1090,7 @@ module tb_nsn_acc;
       write_err(config_addr(pick), $urandom);
     end
     check_all_rw();
+    check_mb_refusals("while busy");
     irq_enable_model = 3'b011;
     write_ok(NSN_IRQ_ENABLE_OFFSET, 32'(irq_enable_model));
 
@@ -886,8 +1178,8 @@ module tb_nsn_acc;
       busy = 1'($urandom);
       done = 1'($urandom);
       pass = 1'($urandom);
-      reason = reason_e'($urandom_range(10));
-      state = 3'($urandom);
+      reason = reason_e'($urandom);
+      state = 4'($urandom);
       source = start_src_e'($urandom);
       want   = (32'(busy) << NSN_STATUS_BUSY_SHIFT) | (32'(done) << NSN_STATUS_DONE_SHIFT)
              | (32'(pass) << NSN_STATUS_PASS_SHIFT) | (32'(reason) << NSN_STATUS_REASON_SHIFT)
@@ -1007,10 +1299,196 @@ module tb_nsn_acc;
     check_all_rw();
 
     // ------------------------------------------------------------------------
+    // MBIST configuration: read and write, full and partial strobes
+    // ------------------------------------------------------------------------
+    for (int unsigned n = 0; n < MB_WORDS; n++) begin
+      write_mb(n, $urandom, 4'hF);
+    end
+    check_mb_rw();
+    for (int k = 0; k < 80; k++) begin
+      write_mb($urandom_range(MB_WORDS - 1), $urandom, 4'($urandom));
+    end
+    check_mb_rw();
+    write_mb(6, '1, 4'hF);
+    check_eq(mb_model[6], MEM_BITS, "MB_CFG6 model above NUM_MEMS");
+    check_mb_rw();
+
+    // ------------------------------------------------------------------------
+    // MBIST descriptor load replaces the whole record
+    // ------------------------------------------------------------------------
+    busy = 1'b1;
+    @(negedge clk);
+    mb_desc_cfg = $bits(mb_cfg_t)'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+    mb_desc_cfg.mem_en = '1;
+    mb_desc_we = 1'b1;
+    @(negedge clk);
+    mb_desc_we = 1'b0;
+    busy = 1'b0;
+    mb_model[0] = (32'(mb_desc_cfg.content) << NSN_MB_CFG0_CONTENT_SHIFT)
+        | (32'(mb_desc_cfg.rep_src) << NSN_MB_CFG0_REP_SRC_SHIFT)
+        | (32'(mb_desc_cfg.soft_en) << NSN_MB_CFG0_SOFT_EN_SHIFT)
+        | (32'(mb_desc_cfg.row_fast) << NSN_MB_CFG0_ROW_FAST_SHIFT)
+        | (32'(mb_desc_cfg.bg_sel) << NSN_MB_CFG0_BG_SHIFT);
+    for (int unsigned n = 1; n <= 4; n++) begin
+      mb_model[n] = {16'(mb_desc_cfg.elems[2*n-1]), 16'(mb_desc_cfg.elems[2*n-2])};
+    end
+    mb_model[5] = 32'(mb_desc_cfg.group);
+    mb_model[6] = (32'(mb_desc_cfg.mem_en) << NSN_MB_CFG6_MEM_EN_SHIFT) & MEM_BITS;
+    check_mb_rw();
+
+    // A write in the cycle of a descriptor load is refused, the run is busy
+    busy = 1'b1;
+    fork
+      write_err(mb_addr(2), $urandom);
+      begin
+        do @(posedge clk); while (!(psel && penable));
+        #1;
+        mb_desc_cfg =
+            $bits(mb_cfg_t)'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+        mb_desc_we = 1'b1;
+        @(posedge clk);
+        #1;
+        mb_desc_we = 1'b0;
+      end
+    join
+    busy = 1'b0;
+    for (int unsigned n = 1; n <= 4; n++) begin
+      mb_model[n] = {16'(mb_desc_cfg.elems[2*n-1]), 16'(mb_desc_cfg.elems[2*n-2])};
+    end
+    mb_model[0] = (32'(mb_desc_cfg.content) << NSN_MB_CFG0_CONTENT_SHIFT)
+        | (32'(mb_desc_cfg.rep_src) << NSN_MB_CFG0_REP_SRC_SHIFT)
+        | (32'(mb_desc_cfg.soft_en) << NSN_MB_CFG0_SOFT_EN_SHIFT)
+        | (32'(mb_desc_cfg.row_fast) << NSN_MB_CFG0_ROW_FAST_SHIFT)
+        | (32'(mb_desc_cfg.bg_sel) << NSN_MB_CFG0_BG_SHIFT);
+    mb_model[5] = 32'(mb_desc_cfg.group);
+    mb_model[6] = (32'(mb_desc_cfg.mem_en) << NSN_MB_CFG6_MEM_EN_SHIFT) & MEM_BITS;
+    check_mb_rw();
+
+    // ------------------------------------------------------------------------
+    // A compression session runs LBIST content, MB_CFG0 reads it
+    // ------------------------------------------------------------------------
+    write_mb(0, NSN_MB_CONTENT_MBIST_LBIST << NSN_MB_CFG0_CONTENT_SHIFT | NSN_MB_CFG0_SOFT_EN_MASK,
+             4'hF);
+    write_ok(NSN_CTRL_OFFSET, NSN_CTRL_COMP_ENTER_MASK);
+    read_expect(mb_addr(0), mb_model[0] & ~NSN_MB_CFG0_CONTENT_MASK);
+    check(mb_cfg.content == CONTENT_LBIST && mb_cfg.soft_en, "session content");
+    write_ok(NSN_CTRL_OFFSET, NSN_CTRL_COMP_EXIT_MASK);
+    check_mb_rw();
+
+    // ------------------------------------------------------------------------
+    // Repair window
+    // ------------------------------------------------------------------------
+    for (int unsigned k = 0; k < NUM_MEMS; k++) begin
+      write_win(k, 1'b0, $urandom, 4'hF);
+      write_win(k, 1'b1, $urandom, 4'hF);
+    end
+    check_win();
+    for (int k = 0; k < 40; k++) begin
+      write_win($urandom_range(NUM_MEMS - 1), 1'($urandom), $urandom, 4'($urandom));
+    end
+    check_win();
+    check_mb_rw();
+
+    // ------------------------------------------------------------------------
+    // Repair commands
+    // ------------------------------------------------------------------------
+    count  = load_pulses;
+    starts = read_pulses;
+    aborts = start_pulses;
+    write_ok(NSN_REP_CTRL_OFFSET, NSN_REP_CTRL_LOAD_MASK);
+    repeat (2) @(negedge clk);
+    check(load_pulses == count + 1 && read_pulses == starts, "REP_CTRL.LOAD");
+    write_ok(NSN_REP_CTRL_OFFSET, NSN_REP_CTRL_READ_MASK);
+    repeat (2) @(negedge clk);
+    check(load_pulses == count + 1 && read_pulses == starts + 1, "REP_CTRL.READ");
+    write_err(NSN_REP_CTRL_OFFSET, NSN_REP_CTRL_LOAD_MASK | NSN_REP_CTRL_READ_MASK);
+    write_ok(NSN_REP_CTRL_OFFSET, ~(NSN_REP_CTRL_LOAD_MASK | NSN_REP_CTRL_READ_MASK));
+    write_ok(NSN_REP_CTRL_OFFSET, NSN_REP_CTRL_LOAD_MASK | NSN_REP_CTRL_READ_MASK, 4'b1110);
+    repeat (2) @(negedge clk);
+    check(load_pulses == count + 1 && read_pulses == starts + 1,
+          "REP_CTRL with both bits, no bit or no strobe");
+    read_expect(NSN_REP_CTRL_OFFSET, '0);
+    check(start_pulses == aborts, "REP_CTRL passed on a run start");
+
+    // A chain operation freezes the configuration, the window and commands
+    @(negedge clk);
+    chain_busy = 1'b1;
+    check_mb_refusals("during a chain operation");
+    write_ok(NSN_SEED_LO_OFFSET, 32'hC0DE_0001);
+    seed_model[31:0] = 32'hC0DE_0001;
+    @(negedge clk);
+    chain_busy = 1'b0;
+    write_mb(3, $urandom, 4'hF);
+    check_mb_rw();
+
+    // ------------------------------------------------------------------------
+    // MBIST status and results
+    // ------------------------------------------------------------------------
+    for (int k = 0; k < 20; k++) begin
+      @(negedge clk);
+      {st_loaded, st_rep_ded, st_rep_timeout, st_soft_seen, st_collar_fail, st_too_long,
+       st_read_done, chain_busy} = 8'($urandom);
+      st_collar_idx = MEM_IDX_W'($urandom);
+      for (int unsigned m = 0; m < MAX_MEMS; m++) begin
+        mem_status[m] = mem_status_e'($urandom_range(5));
+      end
+      first     = $bits(mb_first_t)'($urandom);
+      run_len   = $urandom;
+      mb_cycles = $urandom;
+      read_expect(NSN_MB_STATUS_OFFSET, mb_status_word());
+      read_expect(NSN_MB_MEM_STATUS0_OFFSET, mem_status_word(0));
+      read_expect(NSN_MB_MEM_STATUS1_OFFSET, mem_status_word(1));
+      read_expect(NSN_MB_FIRST_FAIL_OFFSET,
+                  (32'(first.mem) << NSN_MB_FIRST_FAIL_MEM_SHIFT)
+                  | (32'(first.pass) << NSN_MB_FIRST_FAIL_PASS_SHIFT)
+                  | (32'(first.bg) << NSN_MB_FIRST_FAIL_BG_SHIFT)
+                  | (32'(first.elem) << NSN_MB_FIRST_FAIL_ELEMENT_SHIFT)
+                  | (32'(first.op) << NSN_MB_FIRST_FAIL_OP_SHIFT)
+                  | (32'(first.valid) << NSN_MB_FIRST_FAIL_VALID_SHIFT));
+      read_expect(NSN_MB_FIRST_ADDR_OFFSET, 32'(first.addr) << NSN_MB_FIRST_ADDR_ADDR_SHIFT);
+      read_expect(NSN_MB_RUN_LEN_OFFSET, run_len);
+      read_expect(NSN_MB_CYCLES_OFFSET, mb_cycles);
+    end
+    chain_busy = 1'b0;
+
+    // W1C bits pulse o_status_w1c once, other bits and no strobe do nothing,
+    // and a run does not refuse the clear
+    busy = 1'b1;
+    for (int k = 0; k < 12; k++) begin
+      data     = $urandom;
+      strobe   = 4'($urandom);
+      w1c_seen = '0;
+      write_ok(NSN_MB_STATUS_OFFSET, data, strobe);
+      repeat (2) @(negedge clk);
+      want = strobe[0] ? (data & NSN_MB_STATUS_W1C_MASK) >> NSN_MB_STATUS_REP_DED_SHIFT : '0;
+      check_eq(32'(w1c_seen), want, "o_status_w1c of an MB_STATUS write");
+    end
+    busy   = 1'b0;
+
+    // STATUS.STATE carries the states of memory BIST, REASON its codes
+    state  = 4'(NSN_STATE_MBIST);
+    reason = reason_e'(NSN_REASON_MBIST);
+    done   = 1'b0;
+    pass   = 1'b0;
+    source = SRC_APB;
+    read_expect(NSN_STATUS_OFFSET,
+                (32'(NSN_STATE_MBIST) << NSN_STATUS_STATE_SHIFT)
+                | (32'(NSN_REASON_MBIST) << NSN_STATUS_REASON_SHIFT)
+                | (32'(SRC_APB) << NSN_STATUS_SOURCE_SHIFT));
+    state  = 4'(NSN_STATE_LOAD);
+    reason = reason_e'(NSN_REASON_REP_LOAD);
+    read_expect(NSN_STATUS_OFFSET,
+                (32'(NSN_STATE_LOAD) << NSN_STATUS_STATE_SHIFT)
+                | (32'(NSN_REASON_REP_LOAD) << NSN_STATUS_REASON_SHIFT)
+                | (32'(SRC_APB) << NSN_STATUS_SOURCE_SHIFT));
+    state  = '0;
+    reason = RSN_NONE;
+
+    // ------------------------------------------------------------------------
     // In-field registers while in-field testing is off
     // ------------------------------------------------------------------------
-    done = 1'b0;
-    pass = 1'b0;
+    done   = 1'b0;
+    pass   = 1'b0;
     for (int pick = 0; pick < int'(NUM_IF_LIMITS); pick++) begin
       write_if_limit(pick, $urandom, 4'hF);
     end
@@ -1192,8 +1670,10 @@ module tb_nsn_acc;
     golden_en_model  = 1'b0;
     irq_enable_model = '0;
     reset_if_model();
+    reset_mb_model();
     check_all_rw();
     check_if_rw();
+    check_mb_rw();
     read_expect(NSN_IRQ_STATUS_OFFSET, '0);
 
     repeat (4) @(negedge clk);

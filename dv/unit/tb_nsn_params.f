@@ -28,6 +28,7 @@ rtl/nsn_gld.sv
 rtl/nsn_acc_pkg.sv
 rtl/nsn_tap.sv
 rtl/nsn_acc_cdc.sv
+rtl/nsn_acc_mb.sv
 rtl/nsn_acc.sv
 rtl/nsn_top.sv
 dv/unit/tb_nsn_params.sv

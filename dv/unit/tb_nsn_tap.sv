@@ -13,6 +13,7 @@ module tb_nsn_tap;
   localparam int unsigned WATCHDOG = 600_000;
   localparam int unsigned MAX_WAIT = 8;
   localparam int unsigned RUN_CYCLES = 8000;
+  localparam int unsigned NUM_MEMS = 12;
 
   // ==========================================================================
   // TAP register layouts
@@ -33,6 +34,7 @@ module tb_nsn_tap;
   localparam logic [7:0] ATE_ABORT = 8'h02;
   localparam logic [7:0] ATE_ENTER = 8'h04;
   localparam logic [7:0] ATE_EXIT = 8'h08;
+  localparam logic [7:0] ATE_CFG_SRC = 8'h10;
 
   // Captured ATE_CTRL status
   localparam int unsigned ATE_DONE = 0;
@@ -74,6 +76,7 @@ module tb_nsn_tap;
   logic                        reg_cfg_src;
   logic                        reg_abort;
   logic                        tap_start;
+  logic                        tap_cfg_src;
   logic                        tap_abort;
   logic                        irq;
   logic                        busy;
@@ -85,9 +88,17 @@ module tb_nsn_tap;
   logic       [    MISR_W-1:0] sig;
   logic       [CKPT_IDX_W-1:0] buf_raddr;
   logic       [    MISR_W-1:0] buf_rdata;
+  logic                        rep_load_cmd;
+  logic                        rep_read_cmd;
+  logic                        win_we;
+  logic       [   MEM_IDX_W:0] win_word;
+  logic       [APB_DATA_W-1:0] win_wdata;
+  rep_rec_t   [  MAX_MEMS-1:0] win;
+  logic                        chain_busy;
 
   nsn_acc #(
-      .IDCODE(IDCODE)
+      .IDCODE  (IDCODE),
+      .NUM_MEMS(NUM_MEMS)
   ) dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
@@ -119,13 +130,14 @@ module tb_nsn_tap;
       .o_reg_cfg_src   (reg_cfg_src),
       .o_reg_abort     (reg_abort),
       .o_tap_start     (tap_start),
+      .o_tap_cfg_src   (tap_cfg_src),
       .o_tap_abort     (tap_abort),
       .o_irq           (irq),
       .i_busy          (busy),
       .i_done          (done),
       .i_pass          (pass),
       .i_reason        (RSN_NONE),
-      .i_state         (3'd0),
+      .i_state         (4'd0),
       .i_source        (source),
       .i_in_system     (in_system),
       .i_run_start     (1'b0),
@@ -147,7 +159,30 @@ module tb_nsn_tap;
       .o_if_clear      (),
       .i_if_status     ('0),
       .i_if_disable    (1'b0),
-      .i_if_active     (if_active)
+      .i_if_active     (if_active),
+      .i_mb_desc_we    (1'b0),
+      .i_mb_desc_cfg   ('0),
+      .o_mb_cfg        (),
+      .o_rep_load_cmd  (rep_load_cmd),
+      .o_rep_read_cmd  (rep_read_cmd),
+      .o_win_we        (win_we),
+      .o_win_word      (win_word),
+      .o_win_wdata     (win_wdata),
+      .i_win           (win),
+      .o_status_w1c    (),
+      .i_st_loaded     (1'b0),
+      .i_st_rep_ded    (1'b0),
+      .i_st_rep_timeout(1'b0),
+      .i_st_soft_seen  (1'b0),
+      .i_st_collar_fail(1'b0),
+      .i_st_collar_idx ('0),
+      .i_st_too_long   (1'b0),
+      .i_st_read_done  (1'b0),
+      .i_chain_busy    (chain_busy),
+      .i_mem_status    ('0),
+      .i_first         ('0),
+      .i_run_len       ('0),
+      .i_cycles        ('0)
   );
 
   // ==========================================================================
@@ -214,16 +249,35 @@ module tb_nsn_tap;
     end
   end
 
+  logic        start_cfg_src;
+  int unsigned load_cmds;
+  int unsigned win_writes;
+
   initial begin
-    tap_starts  = 0;
-    tap_aborts  = 0;
-    reg_starts  = 0;
-    tap_abort_d = 1'b0;
+    tap_starts    = 0;
+    tap_aborts    = 0;
+    reg_starts    = 0;
+    tap_abort_d   = 1'b0;
+    start_cfg_src = 1'b0;
+    load_cmds     = 0;
+    win_writes    = 0;
+  end
+
+  // Repair window of nsn_mbist
+  always @(posedge clk) begin
+    if (win_we) begin
+      win[win_word[MEM_IDX_W:1]][32*win_word[0]+:32] <= win_wdata;
+      win_writes <= win_writes + 1;
+    end
+    if (rep_load_cmd) begin
+      load_cmds <= load_cmds + 1;
+    end
   end
 
   always @(posedge clk) begin
     if (tap_start) begin
-      tap_starts <= tap_starts + 1;
+      tap_starts    <= tap_starts + 1;
+      start_cfg_src <= tap_cfg_src;
     end
     if (tap_abort && !tap_abort_d) begin
       tap_aborts <= tap_aborts + 1;
@@ -563,23 +617,26 @@ module tb_nsn_tap;
   reg_result_t         result;
   int unsigned         count;
   int unsigned         mark;
+  int unsigned         mark2;
 
   initial begin
-    errors    = 0;
-    rst_n     = 1'b0;
-    psel      = 1'b0;
-    penable   = 1'b0;
-    pwrite    = 1'b0;
-    paddr     = '0;
-    pwdata    = '0;
-    pstrb     = '0;
-    tck       = 1'b0;
-    trst_n    = 1'b1;
-    tms       = 1'b1;
-    tdi       = 1'b0;
-    sm_start  = 1'b0;
-    if_active = 1'b0;
-    sig       = {$urandom, $urandom};
+    errors     = 0;
+    rst_n      = 1'b0;
+    psel       = 1'b0;
+    penable    = 1'b0;
+    pwrite     = 1'b0;
+    paddr      = '0;
+    pwdata     = '0;
+    pstrb      = '0;
+    tck        = 1'b0;
+    trst_n     = 1'b1;
+    tms        = 1'b1;
+    tdi        = 1'b0;
+    sm_start   = 1'b0;
+    if_active  = 1'b0;
+    chain_busy = 1'b0;
+    win        = '0;
+    sig        = {$urandom, $urandom};
     // A real falling edge, so that a two-state start also sees TRST*
     #1ns;
     trst_n = 1'b0;
@@ -635,7 +692,7 @@ module tb_nsn_tap;
     // Errors: unmapped address, CTRL, configuration write during a run
     tap_write(12'h01C, $urandom, result);
     check(result.done && result.error && !result.lockout, "TAP write to unmapped address");
-    tap_read(12'h1FC + 12'h004, result);
+    tap_read(12'h21C, result);
     check(result.done && result.error, "TAP read of unmapped address");
     mark = reg_starts;
     tap_write(NSN_CTRL_OFFSET, NSN_CTRL_START_MASK, result);
@@ -674,6 +731,7 @@ module tb_nsn_tap;
     check(status[ATE_DONE] && !status[ATE_ERROR] && !status[ATE_LOCKOUT], "ATE start status");
     check(tap_starts == mark + 1, "ATE start pulse");
     check(busy && source == SRC_TAP, "TAP run started");
+    check(!start_cfg_src, "ATE start without CFG_SRC is an OTP run");
     ate_poll(status);
     check(status[ATE_BUSY] && status[ATE_TAP_RUN], "ATE poll shows the TAP run");
     ate_command(ATE_START, status);
@@ -686,7 +744,10 @@ module tb_nsn_tap;
     check(tap_aborts == mark + 1 && !busy && done && !pass, "ATE abort ended the run");
     ate_poll(status);
     check(!status[ATE_BUSY] && status[ATE_RUN_DONE] && !status[ATE_PASS], "status after abort");
-    ate_command(ATE_START, status);
+    mark = tap_starts;
+    ate_command(ATE_START | ATE_CFG_SRC, status);
+    check(status[ATE_DONE] && !status[ATE_ERROR], "ATE register-run start status");
+    check(tap_starts == mark + 1 && start_cfg_src, "ATE start with CFG_SRC is a register run");
     wait_run_end();
     ate_poll(status);
     check(status[ATE_RUN_DONE] && status[ATE_PASS] && !status[ATE_BUSY], "TAP run passed");
@@ -805,6 +866,77 @@ module tb_nsn_tap;
     jtag_idle(2);
 
     // ------------------------------------------------------------------------
+    // MBIST and repair registers through REG_ACCESS
+    // ------------------------------------------------------------------------
+    value = $urandom;
+    tap_write_ok(NSN_MB_CFG1_OFFSET, value);
+    read_expect(NSN_MB_CFG1_OFFSET, value, "APB reads the TAP write of MB_CFG1");
+    tap_read_expect(NSN_MB_CFG0_OFFSET, NSN_MB_CFG0_RESET, "TAP reads MB_CFG0");
+    value = $urandom;
+    tap_write_ok(NSN_REP_WIN_OFFSET + 12'(NUM_MEMS - 1) * NSN_REP_WIN_STRIDE + NSN_REP_WIN_HI_DELTA,
+                 value);
+    check_eq(64'(win[NUM_MEMS-1][63:32]), 64'(value), "TAP write of the last window entry");
+    tap_read_expect(
+        NSN_REP_WIN_OFFSET + 12'(NUM_MEMS - 1) * NSN_REP_WIN_STRIDE + NSN_REP_WIN_HI_DELTA, value,
+        "TAP reads the last window entry");
+    tap_read(
+        NSN_REP_WIN_OFFSET + 12'(NSN_REP_WIN_ENTRIES - 1) * NSN_REP_WIN_STRIDE
+             + NSN_REP_WIN_HI_DELTA,
+        result);
+    check(result.done && result.error && !result.lockout && result.rdata == '0,
+          "TAP read of a window entry above NUM_MEMS");
+    mark = load_cmds;
+    tap_write_ok(NSN_REP_CTRL_OFFSET, NSN_REP_CTRL_LOAD_MASK);
+    check(load_cmds == mark + 1, "REP_CTRL.LOAD from the TAP");
+
+    // The TAP's own run refuses the write with ERROR, without LOCKOUT
+    set_ir(IR_ATE_CTRL);
+    jtag_idle(2);
+    ate_command(ATE_START, status);
+    check(busy && source == SRC_TAP, "TAP run for the window refusal");
+    set_ir(IR_REG_ACCESS);
+    jtag_idle(2);
+    count = win_writes;
+    tap_write(NSN_REP_WIN_OFFSET, $urandom, result);
+    check(result.done && result.error && !result.lockout, "window write during the TAP's run");
+    check(win_writes == count, "window written during the TAP's run");
+    set_ir(IR_ATE_CTRL);
+    jtag_idle(2);
+    ate_command(ATE_ABORT, status);
+    check(!busy, "TAP run aborted");
+
+    // A chain operation refuses it with ERROR as well
+    set_ir(IR_REG_ACCESS);
+    jtag_idle(2);
+    @(negedge clk);
+    chain_busy = 1'b1;
+    tap_write(NSN_MB_CFG2_OFFSET, $urandom, result);
+    check(result.done && result.error && !result.lockout, "MB_CFG2 write during a chain operation");
+    @(negedge clk);
+    chain_busy = 1'b0;
+
+    // An in-system run locks a window write and a load command out
+    write_ok(NSN_IRQ_STATUS_OFFSET, 32'h7);
+    @(negedge clk);
+    sm_start = 1'b1;
+    @(negedge clk);
+    sm_start = 1'b0;
+    @(negedge clk);
+    check(busy && in_system && source == SRC_SM, "in-system run for the window lockout");
+    count = win_writes;
+    mark  = load_cmds;
+    value = 32'(win[0][31:0]);
+    tap_write(NSN_REP_WIN_OFFSET, ~value, result);
+    check(result.done && result.error && result.lockout, "window write refused under lockout");
+    tap_write(NSN_REP_CTRL_OFFSET, NSN_REP_CTRL_LOAD_MASK, result);
+    check(result.done && result.error && result.lockout, "load command refused under lockout");
+    check(win_writes == count && win[0][31:0] == value, "locked-out window write took effect");
+    check(load_cmds == mark, "locked-out load command passed on");
+    read_expect(NSN_IRQ_STATUS_OFFSET, NSN_IRQ_STATUS_LOCKOUT_MASK, "window write lockout flagged");
+    wait_run_end();
+    write_ok(NSN_IRQ_STATUS_OFFSET, NSN_IRQ_STATUS_LOCKOUT_MASK);
+
+    // ------------------------------------------------------------------------
     // APB and TAP in the same cycle
     // ------------------------------------------------------------------------
     count = collisions;
@@ -847,6 +979,57 @@ module tb_nsn_tap;
     check(collisions == count + 1, "APB read and TAP write did not meet");
     check_eq(64'(rdata), 64'(mark), "APB read and TAP write: APB reads the old value");
     check_eq(64'(start_wdog), 64'(value), "APB read and TAP write: TAP value written");
+
+    // One window word written by both: APB first, the TAP value remains
+    count = collisions;
+    value = $urandom;
+    fork
+      begin
+        reg_scan(1'b1, NSN_REP_WIN_OFFSET + NSN_REP_WIN_STRIDE, value, result);
+        jtag_idle(2);
+      end
+      apb_collide(1'b1, NSN_REP_WIN_OFFSET + NSN_REP_WIN_STRIDE, ~value, rdata, err);
+    join
+    check(collisions == count + 1, "window write and write did not meet");
+    check(!err, "APB window write refused");
+    read_expect(NSN_REP_WIN_OFFSET + NSN_REP_WIN_STRIDE, value,
+                "window write and write: the TAP value remains");
+
+    // An APB load command holds the partition like an APB start
+    count = collisions;
+    mark  = load_cmds;
+    mark2 = win_writes;
+    fork
+      begin
+        reg_scan(1'b1, NSN_REP_WIN_OFFSET, $urandom, result);
+        jtag_idle(2);
+      end
+      apb_collide(1'b1, NSN_REP_CTRL_OFFSET, NSN_REP_CTRL_LOAD_MASK, rdata, err);
+    join
+    reg_scan(1'b0, NSN_REP_WIN_OFFSET, '0, result);
+    jtag_idle(2);
+    check(collisions == count + 1, "APB load and TAP window write did not meet");
+    check(!err && load_cmds == mark + 1, "APB load and TAP window write: the load is taken");
+    check(result.done && result.error && result.lockout && win_writes == mark2,
+          "APB load and TAP window write: the write is refused as a lockout");
+    write_ok(NSN_IRQ_STATUS_OFFSET, NSN_IRQ_STATUS_LOCKOUT_MASK);
+
+    // An APB readout command holds the chain before nsn_mbist reports it
+    count = collisions;
+    mark2 = win_writes;
+    fork
+      begin
+        reg_scan(1'b1, NSN_REP_WIN_OFFSET, $urandom, result);
+        jtag_idle(2);
+      end
+      apb_collide(1'b1, NSN_REP_CTRL_OFFSET, NSN_REP_CTRL_READ_MASK, rdata, err);
+    join
+    reg_scan(1'b0, NSN_REP_WIN_OFFSET, '0, result);
+    jtag_idle(2);
+    check(collisions == count + 1, "APB readout and TAP window write did not meet");
+    check(!err, "APB readout command refused");
+    check(result.done && result.error && !result.lockout && win_writes == mark2,
+          "APB readout and TAP window write: the write is refused with error");
 
     set_ir(IR_ATE_CTRL);
     jtag_idle(2);
