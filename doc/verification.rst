@@ -147,6 +147,13 @@ if_rst_slice,           i_rst_n in a slice and between slices, an APB access
 if_rst_between          in the first cycle after the reset
 if_axi_rst_drain,       i_axi_rst_n with reads outstanding in the drain and
 if_axi_rst_ack          after the acknowledge
+if_axi_rst_decide       i_axi_rst_n held from the restore of slice 1 across
+                        its decision for a third of IF_PERIOD: token
+                        released and the grant dropped as in a passing
+                        slice, clocks running, fence closed, IN_SLICE set,
+                        no toggle and no partition reset until the pin
+                        rises, the fence open within 3 edges after it, then
+                        slice 1 and slice 2 pass
 if_start_refused,       start requests, TAP accesses and configuration
 if_cfg_refused          writes while in-field testing is enabled
 if_disable              a disable in mid-slice takes effect at the slice's
@@ -179,6 +186,12 @@ if_abort_result         the run-result registers between slices and from
 if_ded_ahead            double-bit error in the golden of the final slice,
                         which fails the first slice decided after the
                         golden is read at the OTP port
+if_ded_between          double-bit error in the golden of checkpoint 5,
+                        read between slices 1 and 2: no further token
+                        request, STREAM_DED with FAIL set, LAST_PASS and
+                        IF_SLICES of slice 1, rails at rest, and for two
+                        periods no test mode, no partition reset, the
+                        fence open and a functional edge in every cycle
 if_hold_busy            hold time with the workload's bursts outstanding at
                         every grant at N = 4, S = 2 and two intervals a
                         slice, over one session, state and memory
@@ -266,7 +279,10 @@ right after the final slice's o_if_toggle change, with the first read's
 setup phase sampled at the second edge after the change. if_ded_ahead
 watches the OTP port for the read of the flipped golden and takes the
 test-mode fall of each slice as its decision. A read within 8 edges of a
-decision cannot be placed and fails the test.
+decision cannot be placed and fails the test. if_ded_between holds the OTP
+grant low from the token request of every slice after the first to the
+slice's end, so every record read after slice 0 is read between slices,
+and fails when the flipped golden is read inside a slice or never.
 
 The six-instance testbench ``tb_six`` runs six blocks on one token
 arbiter, each with its own fixture CUT, OTP and APB models, on the
@@ -323,6 +339,14 @@ six_if_queue    All six blocks in in-field testing with IF_PERIOD shorter
                 than one hold, so every slice queues for the token: none is
                 skipped at the scaled token limit, and the latency stays
                 within the queued form of the rule.
+six_if_axi_rst  As six_if_queue, with the i_axi_rst_n of block 0 held from
+                the middle of the restore of its third slice across the
+                decision for two holds of the period rule. Block 0 releases
+                the token within its hold bound, another block is granted
+                while the fence reset is still held, the partition of block
+                0 stays out of reset and its slice completes within 4
+                cycles of the release. The held cycles are added to the
+                latency bounds of block 0.
 =============== =============================================================
 
 In the in-field scenarios IF_TOKEN_LIMIT is the scaled start watchdog,
@@ -492,6 +516,9 @@ would break the rule that every chain holds exactly L cells. With AXI4
 traffic the hold time is measured in one configuration (if_hold_busy).
 
 In if_ded_ahead the golden of the final slice is read before slice 0 is
-decided, so the test sees slice 0 fail. A read during a later slice would
-need more checkpoints than the golden FIFO holds, and the specification
-gives neither that depth nor the edge of a slice's decision.
+decided, so the test sees slice 0 fail. if_ded_between places its read
+between slices by holding back the OTP grant. A read inside a slice after
+slice 0 is not tested at the top level, because the specification gives
+neither the golden FIFO depth nor the edge of a slice's decision. A read
+after a slice's decision while its fence is still in reset is tested in
+tb_nsn_kon only.

@@ -126,6 +126,7 @@ module nsn_kon_slice
   logic                     first_slice_r;
   logic                     abort_pend_r;
   logic                     abort_any;
+  logic                     ded_between;
   logic                     cut_r;
   logic                     final_r;
   logic                     final_good_r;
@@ -156,6 +157,7 @@ module nsn_kon_slice
 
   logic                     pwr_req_r;
   logic                     pwr_req_nxt;
+  logic                     fence_wait;
   logic                     clk_stop_r;
   logic                     clk_stop_nxt;
   logic                     stop_q_r;
@@ -199,6 +201,11 @@ module nsn_kon_slice
   assign wait_over    = (wait_left_r == '0);
   assign axi_hit      = axi_hit_r || !i_axi_rst_n;
   assign abort_any    = i_abort || abort_pend_r;
+
+  // A record read between slices ends the session before the next token
+  // request, with the partition untouched. The fetch state is left out,
+  // because the last session's flag clears only after its first cycle.
+  assign ded_between  = i_stream_ded && (state_r == IF_WAIT);
 
   // The watchdog runs from the grant; only the states before the slice is
   // done act on it.
@@ -268,7 +275,12 @@ module nsn_kon_slice
 
       // session start, descriptor fetch, wait for the period
       IF_FETCH, IF_WAIT: begin
-        if (abort_any) begin
+        if (ded_between) begin
+          end_now    = 1'b1;
+          end_hw     = 1'b1;
+          end_fail   = 1'b1;
+          end_reason = RSN_STREAM_DED;
+        end else if (abort_any) begin
           end_now    = 1'b1;
           end_hw     = 1'b1;
           end_reason = RSN_ABORT;
@@ -446,6 +458,11 @@ module nsn_kon_slice
             end_hw     = 1'b1;
             end_fail   = 1'b1;
             end_reason = slice_reason_r;
+          end else if (i_stream_ded) begin
+            end_now    = 1'b1;
+            end_hw     = 1'b1;
+            end_fail   = 1'b1;
+            end_reason = RSN_STREAM_DED;
           end else if (abort_any) begin
             end_now    = 1'b1;
             end_hw     = 1'b1;
@@ -590,9 +607,13 @@ module nsn_kon_slice
   assign in_slice_nxt  = state_nxt inside {IF_TOKEN, IF_DRAIN, IF_STOP, IF_RUN, IF_ABORT,
                                             IF_SETTLE, IF_DECIDE, IF_RESUME, IF_PRST};
 
-  // The request rises only with the grant low, as for a key-on run.
+  // The request rises only with the grant low, as for a key-on run. Shift
+  // power is over once the clocks run again, so a fence held in reset is
+  // waited for without the token, which falls at the edge it would fall
+  // at with the fence out of reset.
+  assign fence_wait    = (state_r == IF_RESUME) || ((state_r == IF_PRST) && wait_over);
   assign pwr_req_nxt   = ((state_nxt == IF_TOKEN) && (pwr_req_r || !i_pwr_gnt))
-                         || (in_slice_nxt && (state_nxt != IF_TOKEN));
+                         || (in_slice_nxt && (state_nxt != IF_TOKEN) && !fence_wait);
 
   always_comb begin
     clk_stop_nxt  = clk_stop_r;
@@ -791,13 +812,15 @@ module nsn_kon_slice
 `ifndef SYNTHESIS
   // Cycles of a passing slice spent here rather than in the sequencer: from
   // the acknowledge to the sequencer start, and from the slice done to the
-  // fence opening. The entry takes 2 and the exit post_settle (0 as 1) + 3.
+  // fence opening, less a wait for the fence reset. The entry takes 2 and
+  // the exit post_settle (0 as 1) + 3.
   logic [7:0] own_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || slice_go) begin
       own_r <= '0;
-    end else if ((state_r inside {IF_STOP, IF_SETTLE, IF_DECIDE, IF_RESUME})
+    end else if ((state_r inside {IF_STOP, IF_SETTLE, IF_DECIDE})
+                 || ((state_r == IF_RESUME) && i_axi_rst_n)
                  || ((state_r == IF_DRAIN) && i_fence_ack)
                  || ((state_r == IF_RUN) && i_seq_slice_done)) begin
       own_r <= own_r + 8'd1;
@@ -870,6 +893,13 @@ module nsn_kon_slice
 
   a_test_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) clk_stop_r |-> pwr_req_r);
+
+  a_token_free_fence_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_wait |=> !pwr_req_r);
+
+  // a record error between slices: no token request, session over
+  a_ded_between_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ded_between |=> !active && !pwr_req_r);
 
   // rails
   a_rails_differ :

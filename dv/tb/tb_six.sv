@@ -76,6 +76,12 @@ module tb_six;
   localparam int unsigned IF_PRINTS = 6;
   localparam int unsigned PART_SETTLE_CYCLES = 64;
 
+  // Block whose fence reset six_if_axi_rst holds, and the edges from the
+  // release of that reset to the fence opening, two for the synchronizer
+  // and one for the open
+  localparam int AXI_BLOCK = 0;
+  localparam longint unsigned AXI_OPEN_EDGES = 3;
+
   typedef enum int {
     OUT_PASS,
     OUT_START_WDOG,
@@ -118,6 +124,7 @@ module tb_six;
   logic [NUM_BLOCKS-1:0] if_toggle;
   logic [NUM_BLOCKS-1:0] sm_start = '0;
   logic [NUM_BLOCKS-1:0] wl_on = '0;
+  logic [NUM_BLOCKS-1:0] axi_hold_n = '1;  // fence reset of one block
 
   // ==========================================================================
   // Settings and results
@@ -342,7 +349,7 @@ module tb_six;
     nsn_top u_dut (
         .i_clk          (clk),
         .i_rst_n        (rst_n),
-        .i_axi_rst_n    (axi_rst_n),
+        .i_axi_rst_n    (axi_rst_n & axi_hold_n[k]),
         .i_autostart    (1'b1),
         .i_otp_base     (16'h0100),
         .i_tck          (1'b0),
@@ -1085,6 +1092,21 @@ module tb_six;
     return total;
   endfunction
 
+  // A fence reset held across a decision delays the end of that slice by
+  // its length and the fence opening
+  longint unsigned axi_hold_start[NUM_BLOCKS];
+  longint unsigned axi_hold_end[NUM_BLOCKS];
+
+  function automatic longint unsigned axi_allowance(input int k, input longint unsigned from,
+                                                    input longint unsigned upto);
+    longint unsigned first;
+    longint unsigned last;
+    if (axi_hold_start[k] == 0) return 0;
+    first = (axi_hold_start[k] > from) ? axi_hold_start[k] : from;
+    last  = (axi_hold_end[k] == 0 || axi_hold_end[k] > upto) ? upto : axi_hold_end[k];
+    return (last > first) ? last - first + AXI_OPEN_EDGES : 0;
+  endfunction
+
   task automatic infield_monitor(input int k);
     bit              req_rise;
     bit              req_fall;
@@ -1173,7 +1195,7 @@ module tb_six;
         session    = slice / if_per_session;
         void'(if_start_q[k].pop_front());
         t0        = if_session_start[k][session];
-        allowance = keyon_allowance(t0, cycle);
+        allowance = keyon_allowance(t0, cycle) + axi_allowance(k, t0, cycle);
         limit = (in_session + 1) * if_latency_step + if_hold_max + if_drain_limit + allowance;
         if (cycle - t0 > limit) begin
           if_error(k, $sformatf("block %0d: slice %0d of session %0d done %0d cycles after the session's first request, bound %0d",
@@ -1189,7 +1211,8 @@ module tb_six;
         end
         if (slice > 0) begin
           gap       = cycle - if_last_done[k];
-          allowance = keyon_allowance(if_last_done[k], cycle);
+          allowance = keyon_allowance(if_last_done[k], cycle) +
+              axi_allowance(k, if_last_done[k], cycle);
           limit     = if_period + if_hold_sum + allowance;
           if (allowance == 0 && gap > if_max_gap[k]) if_max_gap[k] = gap;
           if (gap > limit) begin
@@ -1489,6 +1512,88 @@ module tb_six;
     $display("RESULT: %0d key-on token holds", keyon_hold_start.size());
   endtask
 
+  // Holds the fence reset of AXI_BLOCK from the middle of the restore of
+  // the slice after its first `after` slices, across the decision, for two
+  // holds of the period rule. The block must release the token as in any
+  // passing slice and another block must take it while the fence is still
+  // in reset. The slice stays open, with no toggle and the partition out
+  // of reset, until the reset is released.
+  int unsigned axi_holds_done = 0;
+
+  task automatic hold_axi_reset(input int unsigned after);
+    int unsigned     edges;
+    int unsigned     target;
+    int unsigned     completed;
+    int unsigned     order_at_fall;
+    int              other;
+    longint unsigned hold;
+    longint unsigned req_fall;
+    longint unsigned released;
+    string           name;
+
+    name = $sformatf("block %0d with its fence reset held", AXI_BLOCK);
+    wait (if_completed[AXI_BLOCK] >= after);
+    wait (test_mode[AXI_BLOCK] === 1'b1);
+    completed = if_completed[AXI_BLOCK];
+    target    = 32'(slice_patterns(completed % if_per_session) * case_shift_len +
+                    case_shift_len / 2);
+    edges     = 0;
+    while (edges < target) begin
+      @(posedge g_block[AXI_BLOCK].cut_clk[0]);
+      if (g_block[AXI_BLOCK].scan_en[0] === 1'b1) edges++;
+    end
+    #(DRIVE_SKEW_PS);
+    hold                      = 2 * (if_hold_max + if_drain_limit + HANDOVER);
+    axi_hold_n[AXI_BLOCK]     = 1'b0;
+    axi_hold_start[AXI_BLOCK] = cycle;
+    $display("RESULT: %s: reset at restore edge %0d of slice %0d, cycle %0d, for %0d cycles",
+             name, edges - target + case_shift_len / 2, completed, cycle, hold);
+
+    req_fall      = 0;
+    order_at_fall = 0;
+    for (longint unsigned i = 0; i < hold; i++) begin
+      @(posedge clk);
+      if (req_fall == 0 && blk_req[AXI_BLOCK] !== 1'b1) begin
+        req_fall      = cycle;
+        order_at_fall = grant_order.size();
+      end
+      if (g_block[AXI_BLOCK].part_rst_n !== 1'b1) begin
+        fail($sformatf("%s: partition reset at cycle %0d", name, cycle));
+        break;
+      end
+    end
+    other = -1;
+    for (int n = order_at_fall; n < grant_order.size(); n++) begin
+      if (grant_order[n] != AXI_BLOCK && other < 0) other = grant_order[n];
+    end
+    if (req_fall == 0) begin
+      fail($sformatf("%s: token never released", name));
+    end else if (other < 0) begin
+      fail($sformatf("%s: no other block granted after the release at cycle %0d", name,
+                     req_fall));
+    end else begin
+      $display("RESULT: %s: token released at cycle %0d, %0d grants to others after it, block %0d first",
+               name, req_fall, grant_order.size() - order_at_fall, other);
+    end
+    expect_eq({name, ": test mode at the end of the hold"}, 64'(test_mode[AXI_BLOCK]), 64'(0));
+    expect_eq({name, ": slices completed in the hold"}, 64'(if_completed[AXI_BLOCK]),
+              64'(completed));
+
+    @(posedge clk);
+    #(DRIVE_SKEW_PS);
+    axi_hold_n[AXI_BLOCK]   = 1'b1;
+    axi_hold_end[AXI_BLOCK] = cycle;
+    released                = cycle;
+    while (if_completed[AXI_BLOCK] == completed && cycle - released < 20) @(posedge clk);
+    $display("RESULT: %s: slice %0d completed %0d cycles after the release", name, completed,
+             cycle - released);
+    if (if_completed[AXI_BLOCK] == completed || cycle - released > AXI_OPEN_EDGES + 1) begin
+      fail($sformatf("%s: slice %0d not completed %0d cycles after the release", name, completed,
+                     cycle - released));
+    end
+    axi_holds_done++;
+  endtask
+
   // Waits until every in-field block has completed count more slices
   task automatic wait_if_slices(input int unsigned from[NUM_BLOCKS], input int unsigned count);
     bit all_done;
@@ -1557,6 +1662,8 @@ module tb_six;
       if_req[k]          = 1'b0;
       if_stop_req[k]     = 1'b0;
       keyon_hold_open[k] = -1;
+      axi_hold_start[k]  = 0;
+      axi_hold_end[k]    = 0;
     end
     if (test_name == "six_req_pwrup") req_stuck_pwrup[stuck] = 1'b1;
     $display("TEST: %s, %0d blocks, block %0d stuck, START_WDOG %0d, RUN_WDOG %0d, GRANT_LIMIT %0d",
@@ -1646,6 +1753,18 @@ module tb_six;
         for (int k = 0; k < NUM_BLOCKS; k++) if_member[k] = 1'b1;
         infield_settings(1'b1);
         run_infield(-1);
+      end
+
+      // the same, with the fence reset of one block held across the
+      // decision of its third slice while the others queue for the token
+      "six_if_axi_rst": begin
+        for (int k = 0; k < NUM_BLOCKS; k++) if_member[k] = 1'b1;
+        infield_settings(1'b1);
+        fork
+          run_infield(-1);
+          hold_axi_reset(2);
+        join
+        expect_eq("fence resets held across a decision", 64'(axi_holds_done), 64'(1));
       end
 
       default: $fatal(1, "tb_six has no test %s", test_name);

@@ -2261,6 +2261,208 @@ endtask
 
 
 // ============================================================================
+// Record error between slices
+// ============================================================================
+// The partition is left alone for the given cycles: no token request, no
+// test mode, no partition reset, the fence open and a functional edge in
+// every cycle of every domain
+task automatic ift_expect_left_alone(input string what, input int unsigned cycles);
+  int unsigned pulses[NUM_DOMAINS];
+  int unsigned touched;
+  for (int d = 0; d < NUM_DOMAINS; d++) pulses[d] = u_clk_mon.pulse_count[d];
+  touched = 0;
+  repeat (cycles) begin
+    @(negedge clk);
+    if (pwr_req !== 1'b0 || test_mode !== 1'b0 || part_rst_n !== 1'b1 ||
+        part_arready !== 1'b1 || part_awready !== 1'b1) begin
+      touched++;
+      if (touched <= IFT_PRINTS) begin
+        fail($sformatf(
+             "%s: cycle %0d: o_pwr_req %b, test mode %b, partition reset %b, AR ready %b, AW ready %b",
+             what, cycle, pwr_req, test_mode, part_rst_n, part_arready, part_awready));
+      end
+    end
+  end
+  for (int d = 0; d < NUM_DOMAINS; d++) begin
+    pulses[d] = u_clk_mon.pulse_count[d] - pulses[d];
+    if (64'(pulses[d]) + 2 < 64'(cycles)) begin
+      fail($sformatf("%s: domain %0d gave %0d functional edges in %0d cycles", what, d, pulses[d],
+                     cycles));
+    end
+  end
+  $display("RESULT: %s: %0d cycles, %0d touched, domain 0 gave %0d functional edges", what,
+           cycles, touched, pulses[0]);
+endtask
+
+// A double-bit error in a golden read after a slice has ended and before the
+// next token request. From slice 1 on, the OTP grants nothing from a slice's
+// token request to its end, so every record that a slice frees room for is
+// read between slices. The session then ends with the model's reason before
+// another token request, and the partition is left alone.
+task automatic test_ift_ded_between();
+  int unsigned     slices_done;
+  int unsigned     a;
+  bit              ended;
+  logic     [31:0] value;
+  slices_done = 0;
+  ended       = 1'b0;
+  ift_keyon();
+  if (ift_flips != 1 || ift_end_kind != 1 || ift_end_slice < 2) begin
+    $fatal(1, "IF: test %s needs one flipped word used after slice 1", test_name);
+  end
+  ift_plant_flips();
+  ift_flip_read  = 0;
+  ift_flip_watch = 1'b1;
+  ift_enable();
+  ift_next_end("slice 0");
+  slices_done++;
+  if (ift_flip_read != 0) fail($sformatf("word %0d read in slice 0", ift_flip_offset[0]));
+  ift_check_pass(0, slices_done, 1'b0);
+
+  for (int unsigned k = 1; k < ift_slices && !ended; k++) begin
+    while (ift_attempts <= ift_consumed) @(posedge clk);
+    u_otp.grant_percent = 0;
+    ift_next_end($sformatf("slice %0d", k));
+    a = ift_consumed - 1;
+    slices_done++;
+    if (ift_flip_read != 0) begin
+      fail($sformatf("word %0d read at edge %0d, inside slice %0d", ift_flip_offset[0],
+                     ift_flip_read, k));
+    end
+    ift_check_pass(k, slices_done, 1'b0);
+    u_otp.grant_percent = 100;
+
+    // the records freed by slice k, read before the next slice begins
+    wait_cycles(100);
+    if (ift_attempts != ift_consumed) begin
+      fail($sformatf("slice %0d began before the records of slice %0d were read", k + 1, k));
+    end
+    if (ift_flip_read != 0) begin
+      ended = 1'b1;
+      $display("RESULT: word %0d read at edge %0d, after slice %0d ended (fence open at %0d, token released at %0d), model slice %0d",
+               ift_flip_offset[0], ift_flip_read, k, ift_open[a], ift_req_fall[a], ift_end_slice);
+      if (ift_flip_read <= ift_open[a] || ift_flip_read <= ift_req_fall[a]) begin
+        fail($sformatf("word %0d read at edge %0d, before slice %0d ended", ift_flip_offset[0],
+                       ift_flip_read, k));
+      end
+      fork
+        ift_expect_left_alone("after a record error between slices", 2 * ift_period + 200);
+        begin
+          ift_read(REG_IF_SLICES, value);
+          expect_eq("IF_SLICES after a record error between slices", 64'(value),
+                    64'(slices_done));
+          ift_expect_status("after a record error between slices", 32'h0001_FFFF,
+                            (32'h1 << IF_ST_RESULT_VALID) | (32'h1 << IF_ST_LAST_PASS) |
+                            (32'(ift_end_reason) << IF_ST_REASON_LSB) | (32'h1 << IF_ST_FAIL));
+          ift_expect_end("a record error between slices", 4'(ift_end_reason), 1);
+        end
+      join
+      expect_eq("o_if_toggle changes after a record error between slices",
+                64'(ift_toggles - ift_toggle_base), 64'(slices_done));
+      expect_eq("slices begun after a record error between slices",
+                64'(ift_attempts - ift_consumed), 64'(0));
+    end
+  end
+  ift_flip_watch = 1'b0;
+  if (!ended) fail($sformatf("word %0d never read between slices", ift_flip_offset[0]));
+  ift_expect_keyon("after a record error between slices");
+endtask
+
+// ============================================================================
+// Fence reset held across the decision
+// ============================================================================
+// Edges from the rise of i_axi_rst_n to the fence opening, two for the
+// reset synchronizer and one for the open
+localparam int unsigned IFT_AXI_OPEN_EDGES = 3;
+
+// i_axi_rst_n falls in the restore of slice 1 and is held across its
+// decision. The clocks resume and the token is released as in any passing
+// slice, and the power-grant model drops its grant, while the fence stays
+// closed, the partition out of reset and the slice open. Once the pin
+// rises the fence opens and the slice completes as a passing one. The
+// reset is held for a third of the period, far longer than a slice's exit,
+// and short enough that slice 2 still waits for its period.
+task automatic test_ift_axi_rst_decide();
+  int unsigned     slices_done;
+  int unsigned     a;
+  int unsigned     toggles;
+  int unsigned     opened_after;
+  int unsigned     hold;
+  longint unsigned released;
+  logic     [31:0] value;
+  bit              reopened;
+  slices_done = 0;
+  ift_keyon();
+  hold = ift_period / 3;
+  ift_enable();
+  ift_pass_slices(0, 1, slices_done, 1'b1);
+
+  // The save is the first pattern's load and the restore the last one's
+  // unload, so the restore begins after ift_count[1] x L edges.
+  ift_wait_edge(ift_count[1] * ift_len + ift_len / 2, 4 * ift_period);
+  a = ift_cur;
+  #($urandom_range(1, CLK_PERIOD_PS - 1));
+  axi_rst_n = 1'b0;
+  $display("RESULT: port reset asserted at restore edge %0d of slice 1, cycle %0d, for %0d cycles",
+           ift_edges[a] - ift_count[1] * ift_len, cycle, hold);
+  toggles = ift_toggles;
+  wait_cycles(hold / 2);
+
+  // mid-hold: slice open, token and grant released, fence closed
+  ift_read(REG_IF_STATUS, value);
+  expect_eq("IF_STATUS.IN_SLICE with the fence reset held", 64'(value[IF_ST_IN_SLICE]), 64'(1));
+  expect_eq("o_pwr_req with the fence reset held", 64'(pwr_req), 64'(0));
+  expect_eq("grant with the fence reset held", 64'(pwr_gnt), 64'(0));
+  expect_eq("test mode with the fence reset held", 64'(test_mode), 64'(0));
+  expect_eq("fence AR ready with its reset held", 64'(part_arready), 64'(0));
+  expect_eq("o_if_toggle changes with the fence reset held", 64'(ift_toggles - toggles), 64'(0));
+  expect_eq("attempts ended with the fence reset held", 64'(ift_ends - ift_consumed), 64'(0));
+  if (!ift_resumed[a][0] || ift_req_fall[a] == 0) begin
+    fail("clocks not resumed or token not released with the fence reset held");
+  end else begin
+    $display("RESULT: fence reset held: token released at edge %0d, first functional edge %0d",
+             ift_fall_edge[a], ift_resume_edge[a]);
+    if (ift_resume_edge[a] != ift_fall_edge[a] + 1) begin
+      fail($sformatf("first functional edge %0d, o_pwr_req fell at edge %0d",
+                     ift_resume_edge[a], ift_fall_edge[a]));
+    end
+  end
+  wait_cycles(hold - hold / 2);
+  expect_eq("fence AR ready at the end of its reset", 64'(part_arready), 64'(0));
+  expect_eq("o_if_toggle changes in the fence reset", 64'(ift_toggles - toggles), 64'(0));
+
+  // release and fence opening
+  @(posedge clk);
+  #(DRIVE_SKEW_PS);
+  axi_rst_n = 1'b1;
+  released = ift_edge();
+  reopened = 1'b0;
+  opened_after = 0;
+  for (int unsigned e = 1; e <= 10 && !reopened; e++) begin
+    @(posedge clk);
+    #(DRIVE_SKEW_PS);
+    if (part_arready === 1'b1) begin
+      reopened     = 1'b1;
+      opened_after = e;
+    end
+  end
+  $display("RESULT: fence open %0d edges after the port reset pin rose at edge %0d",
+           opened_after, released);
+  if (!reopened || opened_after > IFT_AXI_OPEN_EDGES) begin
+    fail($sformatf("fence open %0d edges after the port reset, bound %0d", opened_after,
+                   IFT_AXI_OPEN_EDGES));
+  end
+  ift_next_end("slice with the fence reset held");
+  slices_done++;
+  expect_eq("partition reset cycles in the slice with the fence reset held", 64'(ift_rst_low[a]),
+            64'(0));
+  ift_check_pass(1, slices_done, 1'b0);
+  ift_pass_slices(2, 1, slices_done, 1'b1);
+  ift_expect_keyon("after the fence reset across the decision");
+endtask
+
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic run_tests_if(input string name, output bit handled);
@@ -2291,6 +2493,8 @@ task automatic run_tests_if(input string name, output bit handled);
     "if_abort_result":  test_ift_abort_result();
     "if_abort_resume":  test_ift_abort_resume();
     "if_ded_ahead":     test_ift_ded_ahead();
+    "if_ded_between":   test_ift_ded_between();
+    "if_axi_rst_decide": test_ift_axi_rst_decide();
     "if_ckpt_fail", "if_final_fail", "if_ded_golden", "if_ded_mask", "if_ded_desc":
     test_ift_fault();
     default:            handled = 1'b0;

@@ -28,9 +28,9 @@ $(TB_OUT)/tb_files.f: $(TB_DIR)/tests_fence.mk
 SIX_CASE     := keyon_n2
 
 # The first scenario runs alone while the simulator fills its cache, so it
-# is the shortest. The two in-field scenarios take longest and start next.
-SIX_TESTS    := six_ratio_old six_if_keyon six_if_queue six_share six_ratio_new six_gnt_low \
-                six_req_high six_req_pwrup
+# is the shortest. The three in-field scenarios take longest and start next.
+SIX_TESTS    := six_ratio_old six_if_keyon six_if_queue six_if_axi_rst six_share six_ratio_new \
+                six_gnt_low six_req_high six_req_pwrup
 SIX_RTL_SRCS := $(shell sed -e 's/\#.*//' $(TB_RTL_F))
 SIX_ARB_SRCS := $(filter-out $(SIX_RTL_SRCS),$(shell sed -e 's/\#.*//' rtl/nsn_pwr_arb.f))
 SIX_SRCS     := $(addprefix $(TB_DIR)/,tb_pkg.sv tb_apb_bfm.sv tb_otp_bfm.sv tb_workload.sv tb_six.sv)

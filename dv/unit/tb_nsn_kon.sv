@@ -912,7 +912,7 @@ module tb_nsn_kon;
         end
         if (!pwr_req && m_req_d) begin
           t_rel = int'(cycles);
-          if (t_stop >= 0 && t_open < 0) begin
+          if (t_stop >= 0 && t_open < 0 && axi_rst_n) begin
             fail("token released before the fence opened");
           end
         end
@@ -1481,6 +1481,60 @@ module tb_nsn_kon;
                      want));
     end
     $display("tb_nsn_kon: abort %s from %s, %0d cycles", where, source, abort_took);
+  endtask
+
+  // No token request, fence close, clock stop, test mode or partition
+  // reset for n cycles
+  task automatic expect_left_alone(string what, int unsigned n);
+    repeat (n) begin
+      step();
+      if (pwr_req || u_dut.fence_ack || clk_stop || test_mode || !part_rst_n) begin
+        fail($sformatf("%s: partition touched at cycle %0d (req %0b ack %0b stop %0b tm %0b rst_n %0b)",
+                       what, cycles, pwr_req, u_dut.fence_ack, clk_stop, test_mode, part_rst_n));
+        break;
+      end
+    end
+  endtask
+
+  // Holds the fence reset from scan enable off, before the decision, for
+  // hold cycles, and checks the slice while the fence stays in reset: the
+  // clocks run, the token is released when it would be with the fence out
+  // of reset (one cycle after the clock stop falls, or part_rst_cycles
+  // after it in a failing slice), and the slice stays open with no result.
+  task automatic hold_fence_reset(int unsigned hold, bit failing);
+    int unsigned k;
+    int unsigned release_after;
+    release_after = failing ? int'(cfg.part_rst_cycles) : 1;
+    k = 0;
+    while (!se_off && k < 5_000) begin
+      step();
+      k++;
+    end
+    if (!se_off) begin
+      fail("no slice reached scan enable off");
+    end
+    axi_rst_n <= 1'b0;
+    step(hold);
+    if (pwr_req || pwr_gnt_pin || clk_stop || test_mode || !u_dut.fence_ack || !if_status.in_slice
+        || toggles != 0 || t_resume < 0 || t_rel != t_resume + int'(release_after)
+        || part_rst_n != !failing) begin
+      fail({"fence reset held across the decision: ", stamps()});
+    end
+    axi_rst_n <= 1'b1;
+    k = 0;
+    while (u_dut.fence_ack && k < 10) begin
+      step();
+      k++;
+    end
+    $display("tb_nsn_kon: fence held in reset across the decision, token released %0d cycles after the resume, fence open %0d cycles after the reset",
+             t_rel - t_resume, k);
+    if (k > 2) begin
+      fail($sformatf("fence opened %0d cycles after its reset", k));
+    end
+    wait_record();
+    if (toggles != 1 || if_status.slices != 1 || !part_rst_n) begin
+      fail({"slice not ended after the fence reset: ", stamps()});
+    end
   endtask
 
   // the slice before the abort passed and stays the last result
@@ -2077,8 +2131,11 @@ module tb_nsn_kon;
     expect_if_end(RSN_STREAM_DED, 1'b1, 1'b1);
     stream_ded = 1'b0;
 
-    // a record read between slices fails the next slice
+    // A record read between slices ends the session before the next token
+    // request. The flag of that session is still up when the next one
+    // starts, and must not end it.
     begin_if_case("in-field: stream DED between slices");
+    count_before = disables;
     enable_if();
     wait_slices(1);
     expect_pass_slice();
@@ -2087,12 +2144,42 @@ module tb_nsn_kon;
       fail("stream DED case: not between slices");
     end
     stream_ded = 1'b1;
-    wait_if_end();
-    expect_fail_slice(6);
+    step(4);
     expect_if_end(RSN_STREAM_DED, 1'b1, 1'b1);
-    if (if_status.slices != 2 || slices_seen != 2 || if_status.last_pass || toggles != 2) begin
-      fail("stream DED between slices did not fail the next slice");
+    expect_left_alone("stream DED between slices", 2 * if_cfg.period);
+    if (if_status.slices != 1 || slices_seen != 1 || !if_status.result_valid
+        || !if_status.last_pass || toggles != 1 || disables != count_before + 1) begin
+      fail("stream DED between slices: slice count or result");
     end
+    stale_ded = 1'b1;
+    enable_if();
+    wait_slices(1);
+    expect_pass_slice();
+    disable_if();
+    wait_if_end();
+
+    // A record read after the decision, while the fence is held in reset:
+    // the slice ends with its own pass and then the session ends
+    begin_if_case("in-field: stream DED after the decision");
+    enable_if();
+    wait_go();
+    while (!se_off) step();
+    axi_rst_n <= 1'b0;
+    while (clk_stop || test_mode) step();
+    step(3);
+    stream_ded = 1'b1;
+    step(20);
+    if (!if_status.in_slice || toggles != 0 || pwr_req) begin
+      fail({"stream DED after the decision: slice not waiting for the fence: ", stamps()});
+    end
+    axi_rst_n <= 1'b1;
+    wait_if_end();
+    expect_if_end(RSN_STREAM_DED, 1'b1, 1'b1);
+    if (if_status.slices != 1 || !if_status.last_pass || toggles != 1 || slices_seen != 1
+        || rst_slice != 0) begin
+      fail({"stream DED after the decision: ", stamps()});
+    end
+    expect_left_alone("stream DED after the decision", 2 * if_cfg.period);
     stream_ded = 1'b0;
 
     begin_if_case("in-field: token limit and miss limit");
@@ -2500,6 +2587,30 @@ module tb_nsn_kon;
     expect_pass_slice();
     disable_if();
     wait_if_end();
+
+    begin_if_case("in-field: fence reset held across a passing decision");
+    enable_if();
+    wait_go();
+    hold_fence_reset(300, 1'b0);
+    if (!if_pass_rail || !if_status.last_pass || rst_slice != 0) begin
+      fail({"passing slice under a held fence reset: ", stamps()});
+    end
+    wait_slices(1);
+    expect_pass_slice();
+    disable_if();
+    wait_if_end();
+
+    // The partition reset stays asserted until the fence opens
+    begin_if_case("in-field: fence reset held across a failing decision");
+    ifm_fail_slice = 0;
+    enable_if();
+    wait_go();
+    hold_fence_reset(300, 1'b1);
+    wait_if_end();
+    expect_if_end(RSN_CKPT_FAIL, 1'b1, 1'b1);
+    if (rst_slice < 290) begin
+      fail($sformatf("partition reset %0d cycles under a held fence reset", rst_slice));
+    end
 
     begin_if_case("in-field: disable within a slice");
     count_before = disables;
