@@ -4,7 +4,9 @@
 
 module nsn_gld
   import nsn_pkg::*;
-(
+#(
+    parameter int unsigned NUM_MEMS = 4
+) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
     input  logic      [OTP_ADDR_W-1:0] i_otp_base,
@@ -16,9 +18,9 @@ module nsn_gld
     input  logic      [OTP_ADDR_W-1:0] i_otp_raddr,
     input  logic      [  OTP_CW_W-1:0] i_otp_rdata,
     // run control from nsn_kon
-    input  logic                       i_fetch_start,    // pulse, OTP run
-    input  logic                       i_reg_run,        // register run: streams from registers
-    input  logic                       i_run_active,     // low flushes the streams
+    input  logic                       i_fetch_start,       // pulse, OTP run
+    input  logic                       i_reg_run,           // register run: streams from registers
+    input  logic                       i_run_active,        // low flushes the streams
     output logic                       o_desc_done,
     output logic                       o_desc_err,
     output logic                       o_desc_ded,
@@ -26,10 +28,12 @@ module nsn_gld
     // configuration
     // Only the stream counts are read from the record in force
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t                       i_cfg,            // record in force (counts for the streams)
+    input  cfg_t                       i_cfg,               // record in force
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                       o_cfg_we,         // descriptor loaded
+    output logic                       o_cfg_we,            // descriptor loaded
     output cfg_t                       o_cfg,
+    output logic                       o_mb_cfg_we,         // with o_cfg_we
+    output mb_cfg_t                    o_mb_cfg,
     input  logic      [    RING_W-1:0] i_reg_seed,
     input  logic      [    MISR_W-1:0] i_reg_golden,
     input  logic                       i_reg_golden_en,
@@ -43,6 +47,14 @@ module nsn_gld
     output logic                       o_mask_valid,
     output mask_rec_t                  o_mask,
     input  logic                       i_mask_ready,
+    // repair records for nsn_mbist
+    input  logic                       i_rep_fetch,         // pulse
+    input  logic                       i_rep_fetch_cancel,
+    output logic                       o_rep_rec_valid,
+    output logic      [ MEM_IDX_W-1:0] o_rep_rec_idx,
+    output logic      [ REP_REC_W-1:0] o_rep_rec_data,
+    output logic                       o_rep_rec_ded,
+    output logic                       o_rep_fetch_done,    // after the last record
     // ECC log
     output logic      [   CNT16_W-1:0] o_sec_count,
     output logic                       o_sec_addr_vld,
@@ -56,8 +68,12 @@ module nsn_gld
   // ==========================================================================
   // Constants and types
   // ==========================================================================
+  // Head tags 0 to 19 are image word offsets; the MBIST descriptor words
+  // follow as tags 20 to 26 and are read between words 15 and 16.
   localparam int unsigned HEAD_WORDS = OFS_STREAMS;
-  localparam int unsigned IDX_W = $clog2(HEAD_WORDS);
+  localparam int unsigned REP_WORDS = 2 * NUM_MEMS;
+  localparam int unsigned IDX_W = $clog2(HEAD_WORDS + MB_CFG_WORDS);
+  localparam int unsigned REP_IDX_W = $clog2(REP_WORDS);
   localparam int unsigned NUM_STREAMS = 3;
   localparam int unsigned STREAM_SLOTS = 4;
   localparam int unsigned STREAM_W = 2;
@@ -76,6 +92,9 @@ module nsn_gld
   localparam logic [IDX_W-1:0] IDX_GOLDEN_LO = IDX_W'(OFS_GOLDEN);
   localparam logic [IDX_W-1:0] IDX_GOLDEN_HI = IDX_W'(OFS_GOLDEN + 1);
   localparam logic [IDX_W-1:0] IDX_HEAD_LAST = IDX_W'(HEAD_WORDS - 1);
+  localparam logic [IDX_W-1:0] IDX_MB_FIRST = IDX_W'(HEAD_WORDS);
+  localparam logic [IDX_W-1:0] IDX_MB_LAST = IDX_W'(HEAD_WORDS + MB_CFG_WORDS - 1);
+  localparam logic [REP_IDX_W-1:0] REP_IDX_LAST = REP_IDX_W'(REP_WORDS - 1);
   localparam logic [IDX_W-1:0] IDX_RECORD_PAT = IDX_W'(0);
 
   localparam logic [STREAM_W-1:0] STREAM_GOLDEN = 2'd0;
@@ -89,7 +108,9 @@ module nsn_gld
     KIND_MASK   = 2'd3
   } kind_e;
 
+  // A repair word carries its word number in idx
   typedef struct packed {
+    logic             rep;
     kind_e            kind;
     logic [IDX_W-1:0] idx;
   } tag_t;
@@ -140,6 +161,15 @@ module nsn_gld
   assign reg_load  = i_reg_run && i_run_active && !reg_loaded_r;
   assign run_begin = i_fetch_start || reg_load;
 
+  // A repair fetch has its own flush, so it outlives the run around it. A
+  // new request restarts it.
+  logic                  rep_kill;
+  logic                  rep_active_r;
+  logic [ REP_IDX_W-1:0] rep_issue_r;
+  logic [OTP_ADDR_W-1:0] rep_addr_r;
+
+  assign rep_kill = i_rep_fetch || i_rep_fetch_cancel;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       reg_loaded_r <= 1'b0;
@@ -157,6 +187,9 @@ module nsn_gld
   logic                  word_avail;
   logic [OTP_ADDR_W-1:0] word_addr;
   tag_t                  word_tag;
+  logic                  sel_head;
+  logic                  sel_rep;
+  logic                  sel_cur;
   logic                  rsp_use;
   logic [OTP_ADDR_W-1:0] rsp_addr;
   tag_t                  rsp_tag;
@@ -168,9 +201,11 @@ module nsn_gld
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_kill      (kill),
+      .i_kill_alt  (rep_kill),
       .i_word_avail(word_avail),
       .i_word_addr (word_addr),
       .i_word_tag  (word_tag),
+      .i_word_alt  (word_tag.rep),
       .o_issue     (issue),
       .o_otp_req   (o_otp_req),
       .o_otp_addr  (o_otp_addr),
@@ -197,13 +232,35 @@ module nsn_gld
   logic  [OTP_DATA_W-1:0] dec_data;
   logic                   dec_sec;
   logic                   dec_ded;
+  logic                   syn_dead_r;
+  logic                   syn_rep_r;
+  logic                   out_dead_r;
+
+  // The decoder runs without its own flush. Each stage keeps whether its
+  // word was retired by the flush of its class, as the flush input would.
+  function automatic logic class_kill(input logic rep, input logic run_kill,
+                                      input logic repair_kill);
+    return rep ? repair_kill : run_kill;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      syn_dead_r <= 1'b0;
+      syn_rep_r  <= 1'b0;
+      out_dead_r <= 1'b0;
+    end else begin
+      syn_dead_r <= class_kill(rsp_tag.rep, kill, rep_kill);
+      syn_rep_r  <= rsp_tag.rep;
+      out_dead_r <= syn_dead_r || class_kill(syn_rep_r, kill, rep_kill);
+    end
+  end
 
   nsn_secded #(
       .SIDE_W($bits(side_t))
   ) u_secded (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_kill (kill),
+      .i_kill (1'b0),
       .i_valid(rsp_use),
       .i_side ({rsp_addr, rsp_tag}),
       .i_code (rsp_code),
@@ -214,11 +271,15 @@ module nsn_gld
       .o_ded  (dec_ded)
   );
 
-  logic word_valid;
-  kind_e word_kind;
-  logic [IDX_W-1:0] word_idx;
+  logic              any_valid;
+  logic              word_valid;
+  logic              rep_valid;
+  kind_e             word_kind;
+  logic  [IDX_W-1:0] word_idx;
 
-  assign word_valid = dec_valid && !kill;
+  assign any_valid  = dec_valid && !out_dead_r && !class_kill(dec_side.tag.rep, kill, rep_kill);
+  assign word_valid = any_valid && !dec_side.tag.rep;
+  assign rep_valid  = any_valid && dec_side.tag.rep;
   assign word_kind  = dec_side.tag.kind;
   assign word_idx   = dec_side.tag.idx;
 
@@ -243,16 +304,16 @@ module nsn_gld
       sec_event_r    <= 1'b0;
       ded_event_r    <= 1'b0;
     end else begin
-      sec_event_r <= word_valid && dec_sec;
-      ded_event_r <= word_valid && dec_ded;
-      if (word_valid && dec_sec) begin
+      sec_event_r <= any_valid && dec_sec;
+      ded_event_r <= any_valid && dec_ded;
+      if (any_valid && dec_sec) begin
         if (sec_count_r != '1) begin
           sec_count_r <= sec_count_r + 1'b1;
         end
         sec_addr_vld_r <= 1'b1;
         sec_addr_r     <= dec_side.addr;
       end
-      if (word_valid && dec_ded && !ded_addr_vld_r) begin
+      if (any_valid && dec_ded && !ded_addr_vld_r) begin
         ded_addr_vld_r <= 1'b1;
         ded_addr_r     <= dec_side.addr;
       end
@@ -270,22 +331,26 @@ module nsn_gld
   // ==========================================================================
   // Descriptor
   // ==========================================================================
-  cfg_words_t desc_words_r;
-  logic       marker_ok_r;
-  logic       head_ded_r;
-  logic       desc_done_r;
-  logic       desc_err_r;
-  logic       desc_ded_r;
-  logic       cfg_we_r;
-  logic       stream_ded_r;
-  logic       desc_last;
-  logic       desc_ded_all;
-  logic       desc_invalid;
-  logic       head_word;
-  logic       stream_word;
+  cfg_words_t    desc_words_r;
+  mb_cfg_words_t mb_words_r;
+  logic          marker_ok_r;
+  logic          head_ded_r;
+  logic          desc_done_r;
+  logic          desc_err_r;
+  logic          desc_ded_r;
+  logic          cfg_we_r;
+  logic          stream_ded_r;
+  logic          desc_last;
+  logic          desc_ded_all;
+  logic          desc_invalid;
+  logic          head_word;
+  logic          mb_word;
+  logic          stream_word;
 
   assign head_word = word_valid && (word_kind == KIND_HEAD);
-  assign stream_word = word_valid && ((word_kind != KIND_HEAD) || (word_idx >= IDX_GOLDEN_LO));
+  assign mb_word = head_word && (word_idx >= IDX_MB_FIRST);
+  assign stream_word = word_valid && ((word_kind != KIND_HEAD)
+                                      || ((word_idx >= IDX_GOLDEN_LO) && !mb_word));
   assign desc_last = head_word && (word_idx == IDX_SEED_HI);
   assign desc_ded_all = head_ded_r || dec_ded;
   assign desc_invalid = !marker_ok_r
@@ -295,6 +360,11 @@ module nsn_gld
   always_ff @(posedge i_clk) begin
     if (head_word && (word_idx != IDX_MARKER) && (word_idx <= IDX_DESC_LAST)) begin
       desc_words_r[word_idx[$clog2(DESC_WORDS)-1:0]] <= dec_data;
+    end
+    for (int n = 0; n < MB_CFG_WORDS; n++) begin
+      if (mb_word && (word_idx == IDX_MB_FIRST + IDX_W'(n))) begin
+        mb_words_r[n] <= dec_data;
+      end
     end
   end
 
@@ -320,7 +390,7 @@ module nsn_gld
         if (head_word && (word_idx == IDX_MARKER)) begin
           marker_ok_r <= (dec_data == DESC_MARKER);
         end
-        if (head_word && (word_idx <= IDX_SEED_HI) && dec_ded) begin
+        if (head_word && ((word_idx <= IDX_SEED_HI) || mb_word) && dec_ded) begin
           head_ded_r <= 1'b1;
         end
         if (desc_last) begin
@@ -342,6 +412,8 @@ module nsn_gld
   assign o_stream_ded = stream_ded_r;
   assign o_cfg_we     = cfg_we_r;
   assign o_cfg        = cfg_from_words(desc_words_r);
+  assign o_mb_cfg_we  = cfg_we_r;
+  assign o_mb_cfg     = mb_cfg_from_words(mb_words_r);
 
   // ==========================================================================
   // Stream setup
@@ -485,15 +557,28 @@ module nsn_gld
 
   assign record_start = !cur_valid_r && pick_valid && !kill;
 
-  // Next word to request
+  // Next word to request: the head, then repair words, then the streams
+  logic [OTP_ADDR_W-1:0] head_addr;
+
+  assign head_addr = (head_idx_r >= IDX_MB_FIRST)
+                     ? base_r + OFS_MB_DESC + OTP_ADDR_W'(head_idx_r - IDX_MB_FIRST)
+                     : base_r + OTP_ADDR_W'(head_idx_r);
+
+  assign sel_head = head_active_r;
+  assign sel_rep = !head_active_r && rep_active_r;
+  assign sel_cur = !head_active_r && !rep_active_r && cur_valid_r;
+  assign word_avail = sel_head || sel_rep || sel_cur;
+
   always_comb begin
-    word_avail = head_active_r || cur_valid_r;
-    if (head_active_r) begin
-      word_addr = base_r + OTP_ADDR_W'(head_idx_r);
-      word_tag  = '{kind: KIND_HEAD, idx: head_idx_r};
+    if (sel_head) begin
+      word_addr = head_addr;
+      word_tag  = '{rep: 1'b0, kind: KIND_HEAD, idx: head_idx_r};
+    end else if (sel_rep) begin
+      word_addr = rep_addr_r;
+      word_tag  = '{rep: 1'b1, kind: KIND_HEAD, idx: IDX_W'(rep_issue_r)};
     end else begin
       word_addr = cur_addr_r;
-      word_tag  = '{kind: cur_kind_r, idx: cur_idx_r};
+      word_tag  = '{rep: 1'b0, kind: cur_kind_r, idx: cur_idx_r};
     end
   end
 
@@ -512,13 +597,17 @@ module nsn_gld
       head_active_r <= 1'b0;
       cur_valid_r   <= 1'b0;
     end else begin
-      if (issue && head_active_r) begin
-        head_idx_r <= head_idx_r + 1'b1;
+      if (issue && sel_head) begin
+        unique case (head_idx_r)
+          IDX_DESC_LAST: head_idx_r <= IDX_MB_FIRST;
+          IDX_MB_LAST:   head_idx_r <= IDX_SEED_LO;
+          default:       head_idx_r <= head_idx_r + 1'b1;
+        endcase
         if (head_idx_r == IDX_HEAD_LAST) begin
           head_active_r <= 1'b0;
         end
       end
-      if (issue && !head_active_r && cur_valid_r && (cur_idx_r == cur_last_r)) begin
+      if (issue && sel_cur && (cur_idx_r == cur_last_r)) begin
         cur_valid_r <= 1'b0;
       end
       if (record_start) begin
@@ -534,7 +623,7 @@ module nsn_gld
       cur_idx_r  <= '0;
       cur_last_r <= stream_last(pick);
       cur_addr_r <= next_addr_r[pick];
-    end else if (issue && !head_active_r) begin
+    end else if (issue && sel_cur) begin
       cur_idx_r  <= cur_idx_r + 1'b1;
       cur_addr_r <= cur_addr_r + 1'b1;
     end
@@ -693,6 +782,75 @@ module nsn_gld
       };
 
   // ==========================================================================
+  // Repair records
+  // ==========================================================================
+  // Words base + OFS_REP_REC + n, n = 0 to 2 NUM_MEMS - 1, low word of each
+  // record first. Responses come back in request order.
+  logic [OTP_DATA_W-1:0] rep_lo_r;
+  logic                  rep_lo_ded_r;
+  logic                  rep_hi;
+  logic                  rec_valid_r;
+  logic [ MEM_IDX_W-1:0] rec_idx_r;
+  logic [ REP_REC_W-1:0] rec_data_r;
+  logic                  rec_ded_r;
+  logic                  rec_last_r;
+  logic                  rep_done_r;
+
+  assign rep_hi = rep_valid && word_idx[0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rep_active_r <= 1'b0;
+      rep_issue_r  <= '0;
+    end else if (i_rep_fetch_cancel) begin
+      rep_active_r <= 1'b0;
+    end else if (i_rep_fetch) begin
+      rep_active_r <= 1'b1;
+      rep_issue_r  <= '0;
+    end else if (issue && sel_rep) begin
+      rep_issue_r <= rep_issue_r + 1'b1;
+      if (rep_issue_r == REP_IDX_LAST) begin
+        rep_active_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rep_fetch) begin
+      rep_addr_r <= i_otp_base + OFS_REP_REC;
+    end else if (issue && sel_rep) begin
+      rep_addr_r <= rep_addr_r + 1'b1;
+    end
+    if (rep_valid && !word_idx[0]) begin
+      rep_lo_r     <= dec_data;
+      rep_lo_ded_r <= dec_ded;
+    end
+    if (rep_hi) begin
+      rec_idx_r  <= MEM_IDX_W'(word_idx >> 1);
+      rec_data_r <= {dec_data, rep_lo_r};
+      rec_ded_r  <= rep_lo_ded_r || dec_ded;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_valid_r <= 1'b0;
+      rec_last_r  <= 1'b0;
+      rep_done_r  <= 1'b0;
+    end else begin
+      rec_valid_r <= rep_hi;
+      rec_last_r  <= rep_hi && (word_idx == IDX_W'(REP_IDX_LAST));
+      rep_done_r  <= rec_valid_r && rec_last_r && !rep_kill;
+    end
+  end
+
+  assign o_rep_rec_valid  = rec_valid_r;
+  assign o_rep_rec_idx    = rec_idx_r;
+  assign o_rep_rec_data   = rec_data_r;
+  assign o_rep_rec_ded    = rec_ded_r;
+  assign o_rep_fetch_done = rep_done_r;
+
+  // ==========================================================================
   // FIFO credits
   // ==========================================================================
   // A record takes its FIFO slot when its first word is requested, so a
@@ -833,6 +991,23 @@ module nsn_gld
     (CREDIT_W'(seed_count) + credit_r[STREAM_SEED]) <= CREDIT_W'(SEED_DEPTH)
     && (CREDIT_W'(golden_count) + credit_r[STREAM_GOLDEN]) <= CREDIT_W'(GOLDEN_DEPTH)
     && (CREDIT_W'(mask_count) + credit_r[STREAM_MASK]) <= CREDIT_W'(MASK_DEPTH));
+
+  // the high word of a record follows its low word
+  logic rep_lo_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || rep_kill) begin
+      rep_lo_seen_r <= 1'b0;
+    end else if (rep_valid) begin
+      rep_lo_seen_r <= !word_idx[0];
+    end
+  end
+
+  a_rep_pairs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rep_hi |-> rep_lo_seen_r);
+
+  a_rep_done_after_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rep_done_r |-> $past(rec_valid_r));
 
   a_reg_run_no_fetch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reg_run |-> !i_fetch_start);

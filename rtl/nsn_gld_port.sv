@@ -10,10 +10,12 @@ module nsn_gld_port
     input  logic                  i_clk,
     input  logic                  i_rst_n,
     input  logic                  i_kill,
+    input  logic                  i_kill_alt,    // retires reads of the second class only
     // next word to read
     input  logic                  i_word_avail,
     input  logic [OTP_ADDR_W-1:0] i_word_addr,
     input  logic [     TAG_W-1:0] i_word_tag,
+    input  logic                  i_word_alt,    // word of the second class
     output logic                  o_issue,
     // OTP port
     output logic                  o_otp_req,
@@ -33,6 +35,7 @@ module nsn_gld_port
 
   typedef struct packed {
     logic                  discard;
+    logic                  alt;
     logic [OTP_ADDR_W-1:0] addr;
     logic [TAG_W-1:0]      tag;
   } flight_t;
@@ -80,7 +83,10 @@ module nsn_gld_port
   logic                  req_r;
   logic [OTP_ADDR_W-1:0] req_addr_r;
   logic [     TAG_W-1:0] req_tag_r;
+  logic                  req_alt_r;
   logic                  req_discard_r;
+  logic                  word_killed;
+  logic                  req_killed;
   logic                  req_granted;
   logic                  req_free;
   logic [           1:0] slots_used;
@@ -93,7 +99,9 @@ module nsn_gld_port
 
   // Slots held by granted reads and the waiting request, less a read retiring now
   assign slots_used  = flight_count + {1'b0, req_r} - {1'b0, rsp_match};
-  assign issue       = i_word_avail && req_free && (slots_used < 2'(INFLIGHT_MAX)) && !i_kill;
+  assign word_killed = i_word_alt ? i_kill_alt : i_kill;
+  assign req_killed  = req_alt_r ? i_kill_alt : i_kill;
+  assign issue       = i_word_avail && req_free && (slots_used < 2'(INFLIGHT_MAX)) && !word_killed;
   assign o_issue     = issue;
 
   always_ff @(posedge i_clk) begin
@@ -106,7 +114,7 @@ module nsn_gld_port
     end else if (req_granted) begin
       req_r         <= 1'b0;
       req_discard_r <= 1'b0;
-    end else if (i_kill) begin
+    end else if (req_killed) begin
       req_discard_r <= req_r;
     end
   end
@@ -115,6 +123,7 @@ module nsn_gld_port
     if (issue) begin
       req_addr_r <= i_word_addr;
       req_tag_r  <= i_word_tag;
+      req_alt_r  <= i_word_alt;
     end
   end
 
@@ -133,16 +142,26 @@ module nsn_gld_port
 
     if (req_granted) begin
       if (!flight_valid_nxt[0]) begin
-        flight_nxt[0]       = '{discard: req_discard_r, addr: req_addr_r, tag: req_tag_r};
+        flight_nxt[0] = '{
+            discard: req_discard_r,
+            alt: req_alt_r,
+            addr: req_addr_r,
+            tag: req_tag_r
+        };
         flight_valid_nxt[0] = 1'b1;
       end else begin
-        flight_nxt[1]       = '{discard: req_discard_r, addr: req_addr_r, tag: req_tag_r};
+        flight_nxt[1] = '{
+            discard: req_discard_r,
+            alt: req_alt_r,
+            addr: req_addr_r,
+            tag: req_tag_r
+        };
         flight_valid_nxt[1] = 1'b1;
       end
     end
 
-    if (i_kill) begin
-      for (int e = 0; e < INFLIGHT_MAX; e++) begin
+    for (int e = 0; e < INFLIGHT_MAX; e++) begin
+      if (flight_nxt[e].alt ? i_kill_alt : i_kill) begin
         flight_nxt[e].discard = 1'b1;
       end
     end

@@ -29,6 +29,7 @@ module nsn_kon
     input logic i_reg_cfg_src,  // with i_reg_start: 1 register run
     input logic i_reg_abort,  // pulse
     input logic i_tap_start,  // pulse
+    input logic i_tap_cfg_src,  // with i_tap_start: 1 register run
     input logic i_tap_abort,  // pulse or level
     // nsn_gld
     output logic o_fetch_start,  // pulse, OTP run
@@ -65,7 +66,7 @@ module nsn_kon
     output logic o_fail_rail,
     output logic o_busy,
     output reason_e o_reason,
-    output logic [2:0] o_state,
+    output logic [3:0] o_state,
     output start_src_e o_source,
     output logic o_run_start,  // pulse, run results clear
     output logic o_start_refused,  // pulse, start event while busy
@@ -90,6 +91,28 @@ module nsn_kon
     output logic o_if_pass_rail,
     output logic o_if_fail_rail,
     output logic o_if_toggle,
+    // memory BIST and repair: content and repair source of the record
+    /* verilator lint_off UNUSEDSIGNAL */
+    input mb_cfg_t i_mb_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic i_rep_load_cmd,  // pulse
+    input logic i_rep_read_cmd,  // pulse
+    output logic o_len_start,
+    input logic i_len_done,
+    input logic i_len_refused,
+    output logic o_mb_run_start,
+    output logic o_phase_start,
+    output logic o_mb_abort,
+    input logic i_phase_done,
+    input logic i_phase_fail,
+    output logic o_load_start,
+    output logic [1:0] o_load_src,
+    output logic o_load_giveup,
+    input logic i_load_done,
+    input logic i_load_ded,
+    input logic i_loaded,
+    output logic o_read_start,
+    input logic i_chain_busy,
     // AW channel
     input logic [AXI_ID_W-1:0] i_part_awid,
     input logic [AXI_ADDR_W-1:0] i_part_awaddr,
@@ -186,16 +209,29 @@ module nsn_kon
   localparam logic [BLANK_W-1:0] BLANK_END = BLANK_W'(SYNC_DEPTH);
   localparam logic [GRACE_W-1:0] GRACE_END = GRACE_W'(GRACE_CYCLES);
 
-  typedef enum logic [2:0] {
-    KON_IDLE    = 3'd0,
-    KON_FENCE   = 3'd1,
-    KON_TOKEN   = 3'd2,
-    KON_TEST    = 3'd3,
-    KON_RELEASE = 3'd4,
-    KON_PRST    = 3'd5,
-    KON_DONE    = 3'd6,
-    KON_RECOVER = 3'd7
+  typedef enum logic [3:0] {
+    KON_IDLE    = 4'd0,
+    KON_FENCE   = 4'd1,
+    KON_TOKEN   = 4'd2,
+    KON_TEST    = 4'd3,
+    KON_RELEASE = 4'd4,
+    KON_PRST    = 4'd5,
+    KON_DONE    = 4'd6,
+    KON_RECOVER = 4'd7,
+    KON_MBIST   = 4'd8,
+    KON_LOAD    = 4'd9
   } kon_state_e;
+
+  // why a repair load is made
+  typedef enum logic [1:0] {
+    LOAD_REST = 2'd0,  // partition reset after power-up or a fence reset
+    LOAD_LOST = 2'd1,  // flag fell while the partition ran
+    LOAD_RUN  = 2'd2,  // end of a run
+    LOAD_CMD  = 2'd3   // load command
+  } load_e;
+
+  localparam logic [1:0] LOAD_SRC_OTP = 2'd1;
+  localparam logic [1:0] LOAD_SRC_WINDOW = 2'd2;
 
   typedef enum logic [1:0] {
     SOFT_SLOW = 2'd0,
@@ -241,11 +277,28 @@ module nsn_kon
   logic                     sm_abort_rise;
   logic                     abort_req;
   logic                     start_req;
+  logic                     start_event;
+  logic                     rest_state;
   logic                     can_start;
   logic                     start_accept;
   logic                     start_refused;
   start_src_e               start_src;
   logic                     start_reg_run;
+  logic                     cmd_accept;
+  logic                     run_accept;
+
+  // repair state, see Repair loads
+  logic                     loaded_prev_r;
+  logic                     armed_r;
+  logic                     need_load;
+  logic                     lost_go;
+  logic                     load_due;
+  logic                     chain_hold;
+  logic                     load_out;
+  logic                     start_keep;
+  logic                     pend_r;
+  start_src_e               pend_src_r;
+  logic                     pend_reg_run_r;
 
   assign inputs_live = (blank_r == BLANK_END);
 
@@ -272,17 +325,25 @@ module nsn_kon
 
   assign abort_req = sm_abort_rise || i_reg_abort || i_tap_abort;
   assign if_abort  = sm_abort_rise || i_reg_abort;
-  assign start_req = i_reg_start || sm_start_rise || i_tap_start || (i_autostart && pwr_good_rise);
+  assign start_event = sm_start_rise || i_tap_start || (i_autostart && pwr_good_rise);
+  assign start_req = i_reg_start || start_event;
 
-  assign can_start = (state_r == KON_IDLE) || (state_r == KON_DONE) || (state_r == KON_RECOVER);
+  // A start waits for a repair load or a readout that holds the chain
+  assign rest_state = (state_r == KON_IDLE) || (state_r == KON_DONE) || (state_r == KON_RECOVER);
+  assign can_start = rest_state && !load_due && !chain_hold;
 
   // Abort wins over a start in the same cycle. No start is taken while
   // in-field testing is enabled.
   assign if_block = i_if_cfg.enable || if_session;
-  assign start_accept = can_start && start_req && !abort_req && !if_block;
+  assign start_accept = can_start && (start_req || pend_r) && !abort_req && !if_block;
   assign start_refused = i_reg_start && (!can_start || if_block);
 
-  // APB first
+  // A load command is a short run, refused like a start
+  assign cmd_accept = can_start && i_rep_load_cmd && !start_req && !pend_r && !abort_req
+                      && !if_block;
+  assign run_accept = start_accept || cmd_accept;
+
+  // APB first, a kept start last
   always_comb begin
     start_reg_run = 1'b0;
     if (i_reg_start) begin
@@ -291,9 +352,34 @@ module nsn_kon
     end else if (sm_start_rise) begin
       start_src = SRC_SM;
     end else if (i_tap_start) begin
-      start_src = SRC_TAP;
+      start_src     = SRC_TAP;
+      start_reg_run = i_tap_cfg_src;
+    end else if (i_autostart && pwr_good_rise) begin
+      start_src = SRC_PWR_GOOD;
+    end else if (pend_r) begin
+      start_src     = pend_src_r;
+      start_reg_run = pend_reg_run_r;
     end else begin
       start_src = SRC_PWR_GOOD;
+    end
+  end
+
+  // Start events during a load outside a run or a readout are kept. The
+  // register bank refuses an APB start then, because the block reads busy.
+  assign start_keep = start_event && !abort_req && !if_block
+                      && (load_out || (rest_state && (load_due || chain_hold)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_r         <= 1'b0;
+      pend_src_r     <= SRC_PWR_GOOD;
+      pend_reg_run_r <= 1'b0;
+    end else if (abort_req || if_block || start_accept) begin
+      pend_r <= 1'b0;
+    end else if (start_keep && !pend_r) begin
+      pend_r         <= 1'b1;
+      pend_src_r     <= start_src;
+      pend_reg_run_r <= start_reg_run;
     end
   end
 
@@ -330,6 +416,7 @@ module nsn_kon
   logic                     seq_abort_nxt;
 
   logic                     desc_err_evt;
+  logic                     len_refused_evt;
   logic                     stop_req;
   logic                     force_end;
   logic                     enter_done;
@@ -337,6 +424,22 @@ module nsn_kon
   logic                     enter_hold;
   logic                     grant_taken;
   logic                     results_live;
+
+  // run content and memory BIST phase
+  logic                     cmd_r;
+  logic                     mb_run_r;
+  logic                     lb_run_r;
+  logic                     mb_ok_r;
+  logic                     mb_stop_r;
+  logic                     len_need;
+  logic                     len_go;
+  logic                     len_issued_r;
+  logic                     len_ok_r;
+  logic                     len_start_r;
+  logic                     phase_start_r;
+  logic                     mb_abort_r;
+  logic                     phase_end;
+  logic                     lost_done;
 
   // ==========================================================================
   // Watchdogs
@@ -363,7 +466,7 @@ module nsn_kon
       wdog_run_r   <= 1'b0;
       wdog_fired_r <= 1'b0;
       grace_r      <= '0;
-    end else if (start_accept) begin
+    end else if (run_accept) begin
       wdog_left_r  <= i_start_wdog;
       wdog_run_r   <= 1'b0;
       wdog_fired_r <= 1'b0;
@@ -400,9 +503,41 @@ module nsn_kon
   // after it.
   assign results_live = busy_r && !run_start_r;
 
-  assign desc_err_evt = (state_r == KON_FENCE) && !reg_run_r && results_live && i_desc_err;
+  assign desc_err_evt = (state_r == KON_FENCE) && !reg_run_r && !cmd_r && results_live
+                        && i_desc_err;
   assign stop_req     = busy_r && (abort_req || wdog_expiry);
   assign grant_taken  = (state_r == KON_TOKEN) && !stop_req && pwr_req_r && i_pwr_gnt;
+
+  // Run length check of a run with MBIST content, from the record in force.
+  // An OTP run's record is written with the descriptor done, so it is read
+  // from the cycle after it, when desc_ok_r is set.
+  logic desc_ready;
+
+  assign len_need        = content_has_mbist(i_mb_cfg.content);
+  assign len_go          = (state_r == KON_FENCE) && results_live && !cmd_r && !stop_req
+                           && (reg_run_r || desc_ok_r) && len_need && !len_issued_r;
+  assign len_refused_evt = (state_r == KON_FENCE) && len_issued_r && i_len_done && i_len_refused;
+  assign desc_ready      = (reg_run_r || desc_ok_r) && (!len_need || len_ok_r);
+  assign phase_end       = (state_r == KON_MBIST) && (i_phase_done || force_end);
+
+  // repair load handshake, see Repair loads
+  load_e               load_kind_r;
+  logic                load_end;
+  logic                load_issued_r;
+  logic                load_go;
+  logic                load_start_r;
+  logic [         1:0] load_src_r;
+  logic                giveup_evt;
+  logic                giveup_sent_r;
+  logic                giveup_r;
+  logic                load_quit;
+  logic [  WDOG_W-1:0] load_left_r;
+  logic                load_left_end;
+  logic                lost_end_r;
+  logic                enter_load;
+  logic                read_go;
+  logic                read_start_r;
+
 
   always_comb begin
     state_nxt   = state_r;
@@ -412,31 +547,37 @@ module nsn_kon
       KON_IDLE, KON_DONE: begin
         // A fence left draining by a block reset is simply reopened. The
         // fence of a slice belongs to the slice manager.
-        fence_open = !fence_ack && !if_part_hold;
-        if (start_accept) begin
+        fence_open = !fence_ack && !if_part_hold && !lost_go;
+        if (run_accept) begin
           state_nxt = KON_FENCE;
+        end else if (lost_go) begin
+          state_nxt = KON_LOAD;
         end else if (fence_ack && !if_part_hold) begin
           state_nxt = KON_RECOVER;
         end
       end
       KON_RECOVER: begin
-        if (start_accept) begin
+        if (run_accept) begin
           state_nxt = KON_FENCE;
+        end else if (need_load) begin
+          state_nxt = KON_LOAD;
         end else if (hold_end) begin
           fence_open = 1'b1;
-          state_nxt  = KON_IDLE;
+          state_nxt  = lost_end_r ? KON_DONE : KON_IDLE;
         end
       end
       KON_FENCE: begin
         fence_close = 1'b1;
-        if (stop_req || desc_err_evt) begin
+        if (stop_req || desc_err_evt || len_refused_evt) begin
           if (fence_ack) begin
             state_nxt = KON_PRST;
           end else begin
             fence_open = 1'b1;
             state_nxt  = KON_DONE;
           end
-        end else if (fence_ack && (reg_run_r || desc_ok_r)) begin
+        end else if (fence_ack && cmd_r) begin
+          state_nxt = KON_LOAD;
+        end else if (fence_ack && desc_ready) begin
           state_nxt = KON_TOKEN;
         end
       end
@@ -444,7 +585,12 @@ module nsn_kon
         if (stop_req) begin
           state_nxt = KON_RELEASE;
         end else if (grant_taken) begin
-          state_nxt = KON_TEST;
+          state_nxt = mb_run_r ? KON_MBIST : KON_TEST;
+        end
+      end
+      KON_MBIST: begin
+        if (phase_end) begin
+          state_nxt = (lb_run_r && !mb_stop_r && !stop_req) ? KON_TEST : KON_RELEASE;
         end
       end
       KON_TEST: begin
@@ -458,9 +604,26 @@ module nsn_kon
         end
       end
       KON_PRST: begin
-        if (hold_end) begin
+        if (need_load && !wdog_fired_r) begin
+          state_nxt = KON_LOAD;
+        end else if (hold_end) begin
           fence_open = 1'b1;
           state_nxt  = KON_DONE;
+        end
+      end
+      KON_LOAD: begin
+        fence_close = 1'b1;
+        if (load_end) begin
+          if (!fence_ack) begin
+            // given up before the fence closed
+            fence_close = 1'b0;
+            fence_open  = 1'b1;
+            state_nxt   = KON_DONE;
+          end else if ((load_kind_r == LOAD_RUN) || (load_kind_r == LOAD_CMD)) begin
+            state_nxt = KON_PRST;
+          end else begin
+            state_nxt = KON_RECOVER;
+          end
         end
       end
       default: state_nxt = KON_IDLE;
@@ -468,6 +631,8 @@ module nsn_kon
   end
 
   assign enter_done = (state_nxt == KON_DONE) && busy_r;
+  assign lost_done  = (state_nxt == KON_DONE) && !busy_r
+                      && ((state_r == KON_RECOVER) || (state_r == KON_LOAD));
   assign enter_test = (state_nxt == KON_TEST) && (state_r != KON_TEST);
   assign enter_hold = ((state_nxt == KON_PRST) && (state_r != KON_PRST))
                       || ((state_nxt == KON_RECOVER) && (state_r != KON_RECOVER));
@@ -487,12 +652,158 @@ module nsn_kon
   end
 
   // ==========================================================================
+  // Memory BIST phase
+  // ==========================================================================
+  // The content is taken when the run leaves the descriptor check. The
+  // phase runs after the grant with test mode off and the fence closed, so
+  // the partition is held in reset.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_r         <= 1'b0;
+      mb_run_r      <= 1'b0;
+      lb_run_r      <= 1'b1;
+      mb_ok_r       <= 1'b0;
+      mb_stop_r     <= 1'b0;
+      len_issued_r  <= 1'b0;
+      len_ok_r      <= 1'b0;
+      len_start_r   <= 1'b0;
+      phase_start_r <= 1'b0;
+      mb_abort_r    <= 1'b0;
+    end else begin
+      len_start_r   <= len_go;
+      phase_start_r <= (state_nxt == KON_MBIST) && (state_r != KON_MBIST);
+      mb_abort_r    <= (state_r == KON_MBIST) && stop_req && !mb_stop_r && !i_phase_done;
+      if (run_accept) begin
+        cmd_r        <= cmd_accept;
+        mb_run_r     <= 1'b0;
+        lb_run_r     <= 1'b1;
+        mb_ok_r      <= 1'b0;
+        mb_stop_r    <= 1'b0;
+        len_issued_r <= 1'b0;
+        len_ok_r     <= 1'b0;
+      end else begin
+        if (len_go) begin
+          len_issued_r <= 1'b1;
+        end
+        if ((state_r == KON_FENCE) && len_issued_r && i_len_done && !i_len_refused) begin
+          len_ok_r <= 1'b1;
+        end
+        if ((state_r == KON_FENCE) && (state_nxt == KON_TOKEN)) begin
+          mb_run_r <= content_has_mbist(i_mb_cfg.content);
+          lb_run_r <= content_has_lbist(i_mb_cfg.content);
+        end
+        if ((state_r == KON_MBIST) && stop_req) begin
+          mb_stop_r <= 1'b1;
+        end
+        if ((state_r == KON_MBIST) && i_phase_done && !i_phase_fail && !mb_stop_r) begin
+          mb_ok_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Repair loads
+  // ==========================================================================
+  // A repair register changes only with the partition held in reset, so
+  // every load waits in LOAD for the fence acknowledge with test mode off.
+  // A clear flag asks for another load only once the flag has been seen
+  // set, or a run has started, since the last load. A repair reset held low
+  // therefore loads once and not in a loop.
+  assign need_load     = !i_loaded && armed_r;
+  assign chain_hold    = read_start_r || i_chain_busy;
+  assign lost_go       = ((state_r == KON_IDLE) || (state_r == KON_DONE)) && need_load
+                         && !fence_ack && !if_part_hold;
+  assign load_due      = lost_go || ((state_r == KON_RECOVER) && need_load);
+  assign load_out      = (state_r == KON_LOAD) && !busy_r;
+  assign enter_load    = (state_nxt == KON_LOAD) && (state_r != KON_LOAD);
+  assign load_left_end = (load_left_r == '0);
+
+  assign load_go       = (state_r == KON_LOAD) && fence_ack && !test_mode_r && !load_issued_r
+                         && !giveup_sent_r && !giveup_evt && !chain_hold;
+
+  // Outside a run the start limit bounds a load and GRACE_CYCLES the wait
+  // after the give-up; inside a run the run's watchdog and grace do.
+  assign giveup_evt    = (state_r == KON_LOAD) && !giveup_sent_r
+                         && !(load_issued_r && i_load_done)
+                         && (busy_r ? wdog_expiry : load_left_end);
+  assign load_quit     = (state_r == KON_LOAD) && giveup_sent_r
+                         && (!load_issued_r || (busy_r ? force_end : load_left_end));
+  assign load_end      = (state_r == KON_LOAD) && ((load_issued_r && i_load_done) || load_quit);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      loaded_prev_r <= 1'b0;
+      armed_r       <= 1'b1;
+      load_kind_r   <= LOAD_REST;
+      load_issued_r <= 1'b0;
+      load_start_r  <= 1'b0;
+      load_src_r    <= LOAD_SRC_OTP;
+      giveup_sent_r <= 1'b0;
+      giveup_r      <= 1'b0;
+      load_left_r   <= '0;
+      lost_end_r    <= 1'b0;
+    end else begin
+      loaded_prev_r <= i_loaded;
+      load_start_r  <= load_go;
+      giveup_r      <= giveup_evt;
+
+      if (load_go) begin
+        armed_r <= 1'b0;
+      end else if (i_loaded || run_accept) begin
+        armed_r <= 1'b1;
+      end
+
+      if (enter_load) begin
+        unique case (state_r)
+          KON_FENCE:   load_kind_r <= LOAD_CMD;
+          KON_PRST:    load_kind_r <= LOAD_RUN;
+          KON_RECOVER: load_kind_r <= LOAD_REST;
+          default:     load_kind_r <= LOAD_LOST;
+        endcase
+        load_issued_r <= 1'b0;
+        giveup_sent_r <= 1'b0;
+        load_left_r   <= i_start_wdog;
+      end else begin
+        if (load_go) begin
+          load_issued_r <= 1'b1;
+          load_src_r    <= (load_kind_r == LOAD_CMD) ? LOAD_SRC_WINDOW : LOAD_SRC_OTP;
+        end
+        if (giveup_evt) begin
+          giveup_sent_r <= 1'b1;
+          load_left_r   <= WDOG_W'(GRACE_CYCLES);
+        end else if (!load_left_end) begin
+          load_left_r <= load_left_r - WDOG_W'(1);
+        end
+      end
+
+      if (lost_go) begin
+        lost_end_r <= 1'b1;
+      end else if (run_accept || lost_done) begin
+        lost_end_r <= 1'b0;
+      end
+    end
+  end
+
+  // Readout between runs; a start or a load waits for the chain
+  assign read_go = i_rep_read_cmd && can_start && !start_req && !pend_r && !i_rep_load_cmd
+                   && !if_block;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_start_r <= 1'b0;
+    end else begin
+      read_start_r <= read_go;
+    end
+  end
+
+  // ==========================================================================
   // Token, test mode and sequencer
   // ==========================================================================
   // The request rises only with the grant low, so a grant left over from a
   // run that ended before it arrived is never taken.
   assign pwr_req_nxt   = ((state_nxt == KON_TOKEN) && (pwr_req_r || !i_pwr_gnt))
-                         || (state_nxt == KON_TEST);
+                         || (state_nxt == KON_MBIST) || (state_nxt == KON_TEST);
   assign test_mode_nxt = (state_nxt == KON_TEST) || ((state_nxt == KON_RELEASE) && test_mode_r);
   assign seq_abort_nxt = (state_nxt == KON_TEST) && (seq_abort_r || stop_req);
 
@@ -573,12 +884,28 @@ module nsn_kon
   reason_e reason_end;
   logic    pass_end;
   logic    fail_end;
+  logic    lb_good;
+  logic    load_ded_evt;
+  logic    phase_fail_evt;
+  logic    rep_lost_evt;
+
+  // A record DED fails the run that loaded it: kon's own load, or the
+  // phase's reload from OTP with the fuses as repair source.
+  assign load_ded_evt   = busy_r && i_load_ded
+                          && (((state_r == KON_LOAD) && load_issued_r && i_load_done)
+                              || ((state_r == KON_MBIST) && i_phase_done
+                                  && (rep_src_value(i_mb_cfg.rep_src) == REP_SRC_FUSES)));
+  assign phase_fail_evt = (state_r == KON_MBIST) && i_phase_done && i_phase_fail;
+  assign rep_lost_evt   = busy_r && loaded_prev_r && !i_loaded;
+  assign lb_good        = seq_ok_r && final_ok_r;
 
   // first cause of this cycle
   always_comb begin
     cause = RSN_NONE;
     if (desc_err_evt) begin
       cause = i_desc_ded ? RSN_DESC_DED : RSN_DESC_INVALID;
+    end else if (len_refused_evt) begin
+      cause = RSN_DESC_INVALID;
     end else if (results_live && i_stream_ded) begin
       cause = RSN_STREAM_DED;
     end else if (results_live && ckpt_cmp_en_r && i_ckpt_fail) begin
@@ -591,6 +918,12 @@ module nsn_kon
       cause = RSN_RUN_WDOG;
     end else if (busy_r && abort_req) begin
       cause = RSN_ABORT;
+    end else if (load_ded_evt) begin
+      cause = RSN_STREAM_DED;
+    end else if (phase_fail_evt) begin
+      cause = RSN_MBIST;
+    end else if (rep_lost_evt) begin
+      cause = RSN_REP_LOAD;
     end
   end
 
@@ -600,23 +933,30 @@ module nsn_kon
   always_comb begin
     if (reason_run != RSN_NONE) begin
       reason_end = reason_run;
+    end else if (cmd_r) begin
+      reason_end = RSN_REP_LOAD;
     end else if (!desc_ok_r) begin
       reason_end = RSN_DESC_INVALID;
-    end else if (!seq_ok_r) begin
+    end else if (mb_run_r && !mb_ok_r) begin
       reason_end = RSN_ABORT;
-    end else if (!final_cmp_en_r) begin
+    end else if (lb_run_r && !seq_ok_r) begin
+      reason_end = RSN_ABORT;
+    end else if (lb_run_r && !final_cmp_en_r) begin
       reason_end = RSN_NO_GOLDEN;
-    end else if (!final_ok_r) begin
+    end else if (lb_run_r && !final_ok_r) begin
       reason_end = RSN_FINAL_FAIL;
     end else begin
       reason_end = RSN_NONE;
     end
   end
 
+  // A load command and a repair lost outside a run give REP_LOAD at once
   always_comb begin
     reason_nxt = reason_r;
     if (start_accept) begin
       reason_nxt = RSN_NONE;
+    end else if (cmd_accept || lost_go) begin
+      reason_nxt = RSN_REP_LOAD;
     end else if (enter_done) begin
       reason_nxt = reason_end;
     end else if (busy_r) begin
@@ -626,12 +966,14 @@ module nsn_kon
 
   // The two rails are computed from opposite forms of the same conditions
   // and kept in separate flops, so a single fault cannot show a pass.
-  assign pass_end = (reason_run == RSN_NONE) && desc_ok_r && seq_ok_r && final_ok_r;
-  assign fail_end = (reason_run != RSN_NONE) || !desc_ok_r || !seq_ok_r || !final_ok_r;
+  assign pass_end = (reason_run == RSN_NONE) && !cmd_r && desc_ok_r && (!mb_run_r || mb_ok_r)
+                    && (!lb_run_r || lb_good);
+  assign fail_end = (reason_run != RSN_NONE) || cmd_r || !desc_ok_r || (mb_run_r && !mb_ok_r)
+                    || (lb_run_r && !lb_good);
 
   always_comb begin
     pass_rail_nxt = pass_rail_r;
-    if (start_accept) begin
+    if (run_accept || lost_go) begin
       pass_rail_nxt = 1'b0;
     end else if (enter_done) begin
       pass_rail_nxt = pass_end;
@@ -640,7 +982,7 @@ module nsn_kon
 
   always_comb begin
     fail_rail_nxt = fail_rail_r;
-    if (start_accept) begin
+    if (run_accept || lost_go) begin
       fail_rail_nxt = 1'b1;
     end else if (enter_done) begin
       fail_rail_nxt = fail_end;
@@ -665,8 +1007,8 @@ module nsn_kon
       desc_ok_r  <= 1'b0;
       seq_ok_r   <= 1'b0;
       final_ok_r <= 1'b0;
-    end else if (start_accept) begin
-      desc_ok_r  <= start_reg_run;
+    end else if (run_accept) begin
+      desc_ok_r  <= start_accept && start_reg_run;
       seq_ok_r   <= 1'b0;
       final_ok_r <= 1'b0;
     end else if (busy_r) begin
@@ -698,21 +1040,27 @@ module nsn_kon
       fetch_start_r  <= 1'b0;
       refused_r      <= 1'b0;
     end else begin
-      run_start_r   <= start_accept;
+      run_start_r   <= run_accept;
       fetch_start_r <= start_accept && !start_reg_run;
       refused_r     <= start_refused;
       if (start_accept) begin
+        source_r <= start_src;
+      end
+      if (run_accept) begin
         busy_r         <= 1'b1;
         done_r         <= 1'b0;
         in_system_r    <= 1'b1;
-        reg_run_r      <= start_reg_run;
-        source_r       <= start_src;
-        ckpt_cmp_en_r  <= !start_reg_run;
-        final_cmp_en_r <= !start_reg_run || i_golden_en;
+        reg_run_r      <= start_accept && start_reg_run;
+        ckpt_cmp_en_r  <= start_accept && !start_reg_run;
+        final_cmp_en_r <= start_accept && (!start_reg_run || i_golden_en);
       end else if (enter_done) begin
         busy_r      <= 1'b0;
         done_r      <= 1'b1;
         in_system_r <= 1'b0;
+      end else if (lost_go) begin
+        done_r <= 1'b0;
+      end else if (lost_done) begin
+        done_r <= 1'b1;
       end
     end
   end
@@ -824,8 +1172,10 @@ module nsn_kon
       .o_if_status       (o_if_status),
       .o_if_disable      (o_if_disable),
       .o_if_active       (if_session),
-      .i_kon_ready       (can_start),
-      .i_kon_quiet       (((state_r == KON_IDLE) || (state_r == KON_DONE)) && !fence_ack),
+      .i_kon_ready       (can_start && !need_load),
+      .i_kon_quiet       (((state_r == KON_IDLE) || (state_r == KON_DONE)) && !fence_ack
+                          && !need_load),
+      .i_rep_lost        (need_load),
       .i_start_req       (start_req),
       .i_abort           (if_abort),
       .o_soft_restart    (if_soft_restart),
@@ -890,13 +1240,21 @@ module nsn_kon
   assign o_done          = done_r;
   assign o_pass_rail     = pass_rail_r;
   assign o_fail_rail     = fail_rail_r;
-  assign o_busy          = busy_r;
+  assign o_busy          = busy_r || (state_r == KON_LOAD) || chain_hold;
   assign o_reason        = reason_r;
   assign o_state         = state_r;
   assign o_source        = source_r;
   assign o_run_start     = run_start_r || if_run_start;
   assign o_if_active     = if_session;
   assign o_start_refused = refused_r;
+  assign o_len_start     = len_start_r;
+  assign o_mb_run_start  = len_start_r;
+  assign o_phase_start   = phase_start_r;
+  assign o_mb_abort      = mb_abort_r;
+  assign o_load_start    = load_start_r;
+  assign o_load_src      = load_src_r;
+  assign o_load_giveup   = giveup_r;
+  assign o_read_start    = read_start_r;
 
   // ==========================================================================
   // Assertions
@@ -920,7 +1278,7 @@ module nsn_kon
       run_age_r   <= '0;
       run_bound_r <= '0;
       run_hold_r  <= '0;
-    end else if (start_accept) begin
+    end else if (run_accept) begin
       run_age_r   <= '0;
       run_bound_r <= (WDOG_W + 2)'(i_start_wdog) + (WDOG_W + 2)'(i_run_wdog);
       run_hold_r  <= hold_bound;
@@ -977,7 +1335,8 @@ module nsn_kon
 
   a_busy_states :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    busy_r == (state_r inside {KON_FENCE, KON_TOKEN, KON_TEST, KON_RELEASE, KON_PRST}));
+    busy_r == ((state_r inside {KON_FENCE, KON_TOKEN, KON_MBIST, KON_TEST, KON_RELEASE, KON_PRST})
+               || ((state_r == KON_LOAD) && (load_kind_r inside {LOAD_RUN, LOAD_CMD}))));
 
   a_seq_start_in_test :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1002,6 +1361,71 @@ module nsn_kon
   a_if_test_fenced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     if_test_mode || o_clk_stop |-> fence_ack && if_pwr_req);
+
+  // memory BIST phase: only inside a grant, fenced, test mode off
+  a_phase_in_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    phase_start_r |-> (state_r == KON_MBIST) && pwr_req_r && i_pwr_gnt && mb_run_r);
+
+  a_mbist_fenced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_axi_rst_n)
+    (state_r == KON_MBIST) |-> fence_ack && !test_mode_r && pwr_req_r && !o_part_rst_n);
+
+  a_mb_abort_in_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mb_abort_r |-> (state_r == KON_MBIST) && mb_stop_r);
+
+  a_len_in_fence :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    len_start_r |-> (state_r == KON_FENCE) && !cmd_r);
+
+  a_token_after_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == KON_FENCE) && (state_nxt == KON_TOKEN) && len_need |-> len_ok_r);
+
+  // repair loads: partition in reset, fence closed, one at a time
+  a_load_fenced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_axi_rst_n)
+    load_start_r |-> (state_r == KON_LOAD) && fence_ack && !o_test_mode && !o_part_rst_n);
+
+  a_load_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_axi_rst_n)
+    (state_r == KON_LOAD) && load_issued_r |-> fence_ack && !o_part_rst_n);
+
+  a_load_src :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load_start_r |-> load_src_r == ((load_kind_r == LOAD_CMD) ? LOAD_SRC_WINDOW : LOAD_SRC_OTP));
+
+  a_giveup_in_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) giveup_r |-> (state_r == KON_LOAD));
+
+  a_read_at_rest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    read_start_r |-> !busy_r && (state_r inside {KON_IDLE, KON_DONE, KON_RECOVER}));
+
+  a_no_start_in_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == KON_LOAD) |-> !run_accept);
+
+  // A load outside a run ends within START_WDOG + GRACE_CYCLES + 2 cycles
+  logic [WDOG_W+1:0] load_age_r;
+  logic [WDOG_W+1:0] load_bound_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_age_r   <= '0;
+      load_bound_r <= '0;
+    end else if (enter_load) begin
+      load_age_r   <= '0;
+      load_bound_r <= (WDOG_W + 2)'(i_start_wdog) + (WDOG_W + 2)'(GRACE_CYCLES + 2);
+    end else if (state_r == KON_LOAD) begin
+      load_age_r <= load_age_r + (WDOG_W + 2)'(1);
+    end
+  end
+
+  a_load_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load_out |-> load_age_r <= load_bound_r);
 
   a_div_not_faster :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -26,6 +26,7 @@ module nsn_kon_slice
     input logic i_kon_quiet,  // key-on manager at rest with the fence open
     input logic i_start_req,  // start event of any source
     input logic i_abort,  // pulse, safety manager or APB abort
+    input logic i_rep_lost,  // repair flag clear, the session ends with fail
     output logic o_soft_restart,  // the next cycle starts the slice's patterns
     // nsn_gld
     output logic o_run_start,  // pulse, session start
@@ -477,6 +478,15 @@ module nsn_kon_slice
           end
         end
       endcase
+    end
+
+    // A lost repair ends the session with fail outside a slice, or at the
+    // end of the slice in progress, so the key-on manager can reload it.
+    if (i_rep_lost && (finish || (state_r inside {IF_FETCH, IF_CHECK, IF_WAIT, IF_TOKEN}))) begin
+      end_now    = 1'b1;
+      end_hw     = 1'b1;
+      end_fail   = 1'b1;
+      end_reason = RSN_REP_LOAD;
     end
 
     if (end_now) begin

@@ -8,6 +8,7 @@ module tb_nsn_gld;
   localparam int unsigned WATCHDOG = 1_000_000;
   localparam int unsigned RUN_TIMEOUT = 200_000;
   localparam int unsigned QUIET_CYCLES = 60;
+  localparam int unsigned REP_MEMS = 5;
 
   // Hsiao columns of data bits 0 to 31, written out from the specification
   localparam logic [6:0] COLUMNS[32] = '{
@@ -86,46 +87,66 @@ module tb_nsn_gld;
   logic      [OTP_ADDR_W-1:0] ded_addr;
   logic                       sec_event;
   logic                       ded_event;
+  logic                       mb_cfg_we;
+  mb_cfg_t                    mb_cfg;
+  logic                       rep_fetch;
+  logic                       rep_cancel;
+  logic                       rep_valid;
+  logic      [ MEM_IDX_W-1:0] rep_idx;
+  logic      [ REP_REC_W-1:0] rep_data;
+  logic                       rep_ded;
+  logic                       rep_done;
 
-  nsn_gld u_dut (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_otp_base     (otp_base),
-      .o_otp_req      (otp_req),
-      .o_otp_addr     (otp_addr),
-      .i_otp_gnt      (otp_gnt),
-      .i_otp_rvalid   (otp_rvalid),
-      .i_otp_raddr    (otp_raddr),
-      .i_otp_rdata    (otp_rdata),
-      .i_fetch_start  (fetch_start),
-      .i_reg_run      (reg_run),
-      .i_run_active   (run_active),
-      .o_desc_done    (desc_done),
-      .o_desc_err     (desc_err),
-      .o_desc_ded     (desc_ded),
-      .o_stream_ded   (stream_ded),
-      .i_cfg          (cfg_in_force),
-      .o_cfg_we       (cfg_we),
-      .o_cfg          (cfg),
-      .i_reg_seed     (reg_seed),
-      .i_reg_golden   (reg_golden),
-      .i_reg_golden_en(reg_golden_en),
-      .o_seed_valid   (seed_valid),
-      .o_seed         (seed),
-      .i_seed_ready   (seed_ready),
-      .o_golden_valid (golden_valid),
-      .o_golden       (golden),
-      .i_golden_ready (golden_ready),
-      .o_mask_valid   (mask_valid),
-      .o_mask         (mask),
-      .i_mask_ready   (mask_ready),
-      .o_sec_count    (sec_count),
-      .o_sec_addr_vld (sec_addr_vld),
-      .o_sec_addr     (sec_addr),
-      .o_ded_addr_vld (ded_addr_vld),
-      .o_ded_addr     (ded_addr),
-      .o_sec_event    (sec_event),
-      .o_ded_event    (ded_event)
+  nsn_gld #(
+      .NUM_MEMS(REP_MEMS)
+  ) u_dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_otp_base        (otp_base),
+      .o_otp_req         (otp_req),
+      .o_otp_addr        (otp_addr),
+      .i_otp_gnt         (otp_gnt),
+      .i_otp_rvalid      (otp_rvalid),
+      .i_otp_raddr       (otp_raddr),
+      .i_otp_rdata       (otp_rdata),
+      .i_fetch_start     (fetch_start),
+      .i_reg_run         (reg_run),
+      .i_run_active      (run_active),
+      .o_desc_done       (desc_done),
+      .o_desc_err        (desc_err),
+      .o_desc_ded        (desc_ded),
+      .o_stream_ded      (stream_ded),
+      .i_cfg             (cfg_in_force),
+      .o_cfg_we          (cfg_we),
+      .o_cfg             (cfg),
+      .o_mb_cfg_we       (mb_cfg_we),
+      .o_mb_cfg          (mb_cfg),
+      .i_reg_seed        (reg_seed),
+      .i_reg_golden      (reg_golden),
+      .i_reg_golden_en   (reg_golden_en),
+      .o_seed_valid      (seed_valid),
+      .o_seed            (seed),
+      .i_seed_ready      (seed_ready),
+      .o_golden_valid    (golden_valid),
+      .o_golden          (golden),
+      .i_golden_ready    (golden_ready),
+      .o_mask_valid      (mask_valid),
+      .o_mask            (mask),
+      .i_mask_ready      (mask_ready),
+      .i_rep_fetch       (rep_fetch),
+      .i_rep_fetch_cancel(rep_cancel),
+      .o_rep_rec_valid   (rep_valid),
+      .o_rep_rec_idx     (rep_idx),
+      .o_rep_rec_data    (rep_data),
+      .o_rep_rec_ded     (rep_ded),
+      .o_rep_fetch_done  (rep_done),
+      .o_sec_count       (sec_count),
+      .o_sec_addr_vld    (sec_addr_vld),
+      .o_sec_addr        (sec_addr),
+      .o_ded_addr_vld    (ded_addr_vld),
+      .o_ded_addr        (ded_addr),
+      .o_sec_event       (sec_event),
+      .o_ded_event       (ded_event)
   );
 
   // The register bank loads the descriptor in the cycle of o_cfg_we
@@ -189,14 +210,15 @@ module tb_nsn_gld;
     logic [OTP_CW_W-1:0]   code;
   } otp_rsp_t;
 
-  logic        [OTP_CW_W-1:0] otp_mem       [int unsigned];
-  logic        [OTP_CW_W-1:0] err_mask      [int unsigned];
-  otp_read_t                  otp_pending   [$];
-  otp_rsp_t                   stale_pending [$];
-  int unsigned                lat_min;
-  int unsigned                lat_max;
-  int unsigned                gnt_pct;
-  int unsigned                reads_granted;
+  logic        [  OTP_CW_W-1:0] otp_mem       [int unsigned];
+  logic        [  OTP_CW_W-1:0] err_mask      [int unsigned];
+  otp_read_t                    otp_pending   [$];
+  otp_rsp_t                     stale_pending [$];
+  int unsigned                  lat_min;
+  int unsigned                  lat_max;
+  int unsigned                  gnt_pct;
+  int unsigned                  reads_granted;
+  logic        [OTP_ADDR_W-1:0] granted       [$];
 
   function automatic logic [OTP_CW_W-1:0] otp_word(input logic [OTP_ADDR_W-1:0] addr);
     logic [OTP_CW_W-1:0] code;
@@ -225,6 +247,7 @@ module tb_nsn_gld;
       otp_pending.push_back('{addr: otp_addr, due: cycles + $urandom_range(lat_max, lat_min),
                             epoch: epoch});
       reads_granted++;
+      granted.push_back(otp_addr);
     end
   end
 
@@ -267,6 +290,16 @@ module tb_nsn_gld;
   int unsigned              mask_pct;
   int unsigned              cfg_we_count;
 
+  typedef struct {
+    int                   idx;
+    logic [REP_REC_W-1:0] data;
+    logic                 ded;
+  } rec_t;
+
+  rec_t        got_rec   [$];
+  rec_t        exp_rec   [$];
+  int unsigned rep_dones;
+
   always @(negedge clk) begin
     seed_ready   = ($urandom_range(99) < seed_pct);
     golden_ready = ($urandom_range(99) < golden_pct);
@@ -296,18 +329,29 @@ module tb_nsn_gld;
       if (cfg_we) begin
         cfg_we_count++;
       end
+      if (mb_cfg_we !== cfg_we) begin
+        check(0, "MBIST record load apart from the descriptor load");
+      end
+      if (rep_valid) begin
+        got_rec.push_back('{idx: int'(rep_idx), data: rep_data, ded: rep_ded});
+      end
+      if (rep_done) begin
+        rep_dones++;
+        check(got_rec.size() == REP_MEMS, "repair fetch done without every record");
+      end
     end
   end
 
   // ==========================================================================
   // Image and expected streams
   // ==========================================================================
-  logic        [OTP_DATA_W-1:0] desc_words     [DESC_WORDS];
-  seed_rec_t                    exp_seed       [         $];
-  logic        [    MISR_W-1:0] exp_golden     [         $];
-  mask_rec_t                    exp_mask       [         $];
-  logic        [          15:0] exp_sec        [         $];
-  logic        [          15:0] exp_ded        [         $];
+  logic        [OTP_DATA_W-1:0] desc_words     [  DESC_WORDS];
+  logic        [OTP_DATA_W-1:0] mb_words       [MB_CFG_WORDS];
+  seed_rec_t                    exp_seed       [           $];
+  logic        [    MISR_W-1:0] exp_golden     [           $];
+  mask_rec_t                    exp_mask       [           $];
+  logic        [          15:0] exp_sec        [           $];
+  logic        [          15:0] exp_ded        [           $];
   int unsigned                  image_words;
   int unsigned                  sec_total;
   logic        [          15:0] first_ded;
@@ -343,6 +387,10 @@ module tb_nsn_gld;
     desc_words[4] = (desc_words[4] & ~32'h0000_FFFF) | 32'(masks);
     for (int n = 0; n < DESC_WORDS; n++) begin
       put_word(base + 16'(n), desc_words[n]);
+    end
+    for (int n = 0; n < MB_CFG_WORDS; n++) begin
+      mb_words[n] = $urandom;
+      put_word(base - 16'd64 + 16'(n), mb_words[n]);
     end
     for (int n = OFS_SEED; n < OFS_STREAMS; n++) begin
       put_word(base + 16'(n), $urandom);
@@ -425,9 +473,9 @@ module tb_nsn_gld;
       addr += 16'd5;
     end
 
-    for (int unsigned n = 0; n < image_words; n++) begin
+    for (int unsigned n = 0; n < image_words + MB_CFG_WORDS; n++) begin
       logic [OTP_ADDR_W-1:0] word_addr;
-      word_addr = base + 16'(n);
+      word_addr = (n < image_words) ? base + 16'(n) : base - 16'd64 + 16'(n - image_words);
       if (err_mask.exists(word_addr)) begin
         if ($countones(err_mask[word_addr]) == 1) begin
           exp_sec.push_back(word_addr);
@@ -447,7 +495,7 @@ module tb_nsn_gld;
   always @(posedge clk) begin
     if (!rst_n) begin
       idle_since_reset <= 1'b1;
-    end else if (fetch_start || reg_run || run_active) begin
+    end else if (fetch_start || reg_run || run_active || rep_fetch) begin
       idle_since_reset <= 1'b0;
     end
   end
@@ -457,7 +505,8 @@ module tb_nsn_gld;
       if (desc_done !== 1'b0 || desc_err !== 1'b0 || desc_ded !== 1'b0 ||
           stream_ded !== 1'b0 || cfg_we !== 1'b0 || seed_valid !== 1'b0 ||
           golden_valid !== 1'b0 || mask_valid !== 1'b0 || sec_event !== 1'b0 ||
-          ded_event !== 1'b0 || otp_req !== 1'b0) begin
+          ded_event !== 1'b0 || otp_req !== 1'b0 || mb_cfg_we !== 1'b0 ||
+          rep_valid !== 1'b0 || rep_done !== 1'b0) begin
         $fatal(1, "tb_nsn_gld: status or stream active after reset, before any run");
       end
     end
@@ -473,6 +522,8 @@ module tb_nsn_gld;
     got_sec.delete();
     got_ded = 0;
     cfg_we_count = 0;
+    got_rec.delete();
+    rep_dones = 0;
   endtask
 
   task automatic reset_dut();
@@ -494,6 +545,7 @@ module tb_nsn_gld;
     otp_base    = base;
     run_active  = 1'b1;
     fetch_start = 1'b1;
+    granted.delete();
     @(negedge clk);
     fetch_start = 1'b0;
   endtask
@@ -596,6 +648,41 @@ module tb_nsn_gld;
       check(cfg.tp_bound[q] == w[12+q][19:0], {name, ": tp_bound"});
     end
     check(cfg.tp_groups == w[15], {name, ": tp_groups"});
+    // MBIST record, fields placed by hand from the register table
+    check(mb_cfg.content == mb_words[0][1:0] && mb_cfg.rep_src == mb_words[0][3:2], {
+          name, ": MB_CFG0 content and repair source"});
+    check(
+        {mb_cfg.row_fast, mb_cfg.soft_en} == mb_words[0][5:4] && mb_cfg.bg_sel == mb_words[0][11:8],
+        {name, ": MB_CFG0 flags and backgrounds"});
+    for (int e = 0; e < 8; e++) begin
+      check(16'(mb_cfg.elems[e]) == mb_words[1+e/2][16*(e%2)+:16], {name, ": MBIST element"});
+    end
+    for (int m = 0; m < 16; m++) begin
+      check(mb_cfg.group[m] == mb_words[5][2*m+:2], {name, ": memory group"});
+    end
+    check(mb_cfg.mem_en == mb_words[6][15:0], {name, ": memory enables"});
+  endtask
+
+  // The head is read in the order of the specification: words 0 to 15, the
+  // seven MBIST words below the base, then the seed and final golden
+  task automatic check_head_order(input string name, input logic [OTP_ADDR_W-1:0] base);
+    logic [OTP_ADDR_W-1:0] want[$];
+    for (int n = 0; n < 16; n++) begin
+      want.push_back(base + 16'(n));
+    end
+    for (int n = 0; n < MB_CFG_WORDS; n++) begin
+      want.push_back(base - 16'd64 + 16'(n));
+    end
+    for (int n = 16; n < 20; n++) begin
+      want.push_back(base + 16'(n));
+    end
+    check(granted.size() >= want.size(), {name, ": head not read"});
+    for (int n = 0; n < want.size() && n < granted.size(); n++) begin
+      if (granted[n] != want[n]) begin
+        check(0, $sformatf("%s: head read %0d at %h, want %h", name, n, granted[n], want[n]));
+        break;
+      end
+    end
   endtask
 
   task automatic check_run(input string name, input bit want_stream_ded);
@@ -662,6 +749,7 @@ module tb_nsn_gld;
       wait_streams(name);
     join
     check_run(name, exp_ded.size() > 0);
+    check_head_order(name, base);
     end_run();
     $display("tb_nsn_gld: %s done, K %0d R %0d M %0d, %0d SEC %0d DED, cycle %0d", name, ckpts,
              reseeds, masks, exp_sec.size(), exp_ded.size(), cycles);
@@ -672,7 +760,7 @@ module tb_nsn_gld;
                                input int signed ded_word, input bit want_ded);
     int unsigned waited;
     build_image(16'h0100, pats, len, 2, 1, 1, marker);
-    if (ded_word >= 0) begin
+    if (ded_word != -1) begin
       inject(16'h0100 + 16'(ded_word), 2);
     end
     start_otp_run(16'h0100);
@@ -685,7 +773,7 @@ module tb_nsn_gld;
     check(desc_done && desc_err && (desc_ded == want_ded), {name, ": descriptor error flags"});
     check(cfg_we_count == 0, {name, ": record loaded from a bad descriptor"});
     end_run();
-    if (ded_word >= 0) begin
+    if (ded_word != -1) begin
       check(got_ded == 1, {name, ": DED event"});
       if (!first_ded_seen) begin
         first_ded_seen = 1'b1;
@@ -695,6 +783,88 @@ module tb_nsn_gld;
     check(ded_addr_vld == first_ded_seen && (!first_ded_seen || ded_addr == first_ded), {
           name, ": ECC_DED_ADDR"});
     $display("tb_nsn_gld: %s done, cycle %0d", name, cycles);
+  endtask
+
+  // ==========================================================================
+  // Repair records
+  // ==========================================================================
+  function automatic logic [OTP_ADDR_W-1:0] rec_addr(input logic [OTP_ADDR_W-1:0] base, input int k,
+                                                     input int w);
+    return base - 16'd32 + 16'(2 * k + w);
+  endfunction
+
+  task automatic build_records(input logic [OTP_ADDR_W-1:0] base);
+    for (int k = 0; k < REP_MEMS; k++) begin
+      put_word(rec_addr(base, k, 0), $urandom);
+      put_word(rec_addr(base, k, 1), $urandom);
+    end
+  endtask
+
+  function automatic bit is_double(input logic [OTP_ADDR_W-1:0] addr);
+    return err_mask.exists(addr) && $countones(err_mask[addr]) == 2;
+  endfunction
+
+  // Records as nsn_mbist must receive them, and the ECC events of their words
+  task automatic expect_records(input logic [OTP_ADDR_W-1:0] base);
+    exp_rec.delete();
+    exp_sec.delete();
+    exp_ded.delete();
+    for (int k = 0; k < REP_MEMS; k++) begin
+      exp_rec.push_back('{idx: k,
+                        data: {delivered(rec_addr(base, k, 1)), delivered(rec_addr(base, k, 0))},
+                        ded: is_double(rec_addr(base, k, 0)) || is_double(rec_addr(base, k, 1))});
+      for (int w = 0; w < 2; w++) begin
+        if (err_mask.exists(rec_addr(base, k, w))) begin
+          if (is_double(rec_addr(base, k, w))) begin
+            exp_ded.push_back(rec_addr(base, k, w));
+          end else begin
+            exp_sec.push_back(rec_addr(base, k, w));
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic pulse_rep(input bit cancel);
+    @(negedge clk);
+    rep_fetch  = !cancel;
+    rep_cancel = cancel;
+    @(negedge clk);
+    rep_fetch  = 1'b0;
+    rep_cancel = 1'b0;
+  endtask
+
+  task automatic wait_records(input string name);
+    int unsigned waited;
+    waited = 0;
+    while (rep_dones == 0 && waited < RUN_TIMEOUT) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(rep_dones == 1, {name, ": repair fetch never done"});
+    repeat (QUIET_CYCLES) @(negedge clk);
+  endtask
+
+  task automatic check_records(input string name);
+    check(rep_dones == 1, $sformatf("%s: %0d done pulses", name, rep_dones));
+    check(got_rec.size() == exp_rec.size(), $sformatf(
+          "%s: %0d records, want %0d", name, got_rec.size(), exp_rec.size()));
+    for (int k = 0; k < got_rec.size() && k < exp_rec.size(); k++) begin
+      check(got_rec[k].idx == exp_rec[k].idx, $sformatf(
+            "%s: record %0d index %0d", name, k, got_rec[k].idx));
+      check(got_rec[k].ded == exp_rec[k].ded, $sformatf("%s: record %0d DED flag", name, k));
+      if (!exp_rec[k].ded) begin
+        check(got_rec[k].data == exp_rec[k].data, $sformatf(
+              "%s: record %0d data %h, want %h", name, k, got_rec[k].data, exp_rec[k].data));
+      end
+    end
+    check(
+        same_set(got_sec, exp_sec), $sformatf(
+        "%s: corrected-error addresses differ (%0d, want %0d)", name, got_sec.size(), exp_sec.size()
+        ));
+    check(got_ded == exp_ded.size(), $sformatf(
+          "%s: %0d double-error events, want %0d", name, got_ded, exp_ded.size()));
+    check_ecc_log(name);
   endtask
 
   // ==========================================================================
@@ -710,6 +880,8 @@ module tb_nsn_gld;
     rst_n          = 1'b0;
     otp_base       = '0;
     fetch_start    = 1'b0;
+    rep_fetch      = 1'b0;
+    rep_cancel     = 1'b0;
     reg_run        = 1'b0;
     run_active     = 1'b0;
     reg_seed       = '0;
@@ -778,6 +950,29 @@ module tb_nsn_gld;
     desc_fail_run("descriptor DED", DESC_MARKER, 10, 10, 3, 1'b1);
     reset_dut();
     desc_fail_run("initial seed DED", DESC_MARKER, 10, 10, 17, 1'b1);
+    reset_dut();
+    desc_fail_run("MBIST descriptor DED", DESC_MARKER, 10, 10, -64 + 4, 1'b1);
+    reset_dut();
+    desc_fail_run("last MBIST word DED", DESC_MARKER, 10, 10, -64 + 6, 1'b1);
+
+    // Corrected errors in the MBIST words
+    build_image(16'h6800, 20, 30, 4, 2, 2, DESC_MARKER);
+    inject(16'h6800 - 16'd64 + 16'd0, 1);
+    inject(16'h6800 - 16'd64 + 16'd5, 1);
+    expect_streams(16'h6800);
+    start_otp_run(16'h6800);
+    fork
+      begin
+        wait (cfg_we === 1'b1);
+        @(negedge clk);
+        check_cfg_fields("MBIST word SEC");
+      end
+      wait_streams("MBIST word SEC");
+    join
+    check_run("MBIST word SEC", 1'b0);
+    check(exp_sec.size() == 2, "MBIST word SEC: errors not counted by the model");
+    end_run();
+    $display("tb_nsn_gld: MBIST word SEC done, cycle %0d", cycles);
 
     // Flush mid-run with reads in flight, then a new run of the same image
     lat_min    = 6;
@@ -869,6 +1064,145 @@ module tb_nsn_gld;
     golden_pct = 60;
     mask_pct   = 60;
     otp_run("final", 16'hB000, 50, 7, 5, 5, 5, 2);
+
+    // Repair fetch with the unit idle, across the address wrap, with errors
+    lat_min    = 1;
+    lat_max    = 4;
+    gnt_pct    = 80;
+    seed_pct   = 100;
+    golden_pct = 100;
+    mask_pct   = 100;
+    build_records(16'h001D);
+    inject(rec_addr(16'h001D, 1, 0), 1);
+    inject(rec_addr(16'h001D, 3, 1), 1);
+    inject(rec_addr(16'h001D, 2, 1), 2);
+    inject(rec_addr(16'h001D, 4, 0), 2);
+    expect_records(16'h001D);
+    clear_observed();
+    otp_base = 16'h001D;
+    granted.delete();
+    pulse_rep(1'b0);
+    wait_records("repair idle");
+    check_records("repair idle");
+    check(granted.size() == 2 * REP_MEMS, "repair idle: OTP reads");
+    foreach (granted[n]) begin
+      check(granted[n] == rec_addr(16'h001D, n / 2, n % 2), "repair idle: read order");
+    end
+    check(!seed_valid && !golden_valid && !mask_valid && cfg_we_count == 0,
+          "repair idle: stream or descriptor activity");
+    $display("tb_nsn_gld: repair idle done, cycle %0d", cycles);
+
+    // Repair fetch while the streams are fetched ahead: it takes the port
+    // at once and the streams still complete
+    lat_min    = 2;
+    lat_max    = 6;
+    gnt_pct    = 100;
+    golden_pct = 5;
+    build_image(16'hD000, 300, 64, 1, 6, 6, DESC_MARKER);
+    expect_streams(16'hD000);
+    start_otp_run(16'hD000);
+    wait (desc_done === 1'b1);
+    repeat (30) @(negedge clk);
+    build_records(16'hD000);
+    inject(rec_addr(16'hD000, 4, 0), 1);
+    inject(rec_addr(16'hD000, 0, 1), 2);
+    begin
+      int unsigned        g0;
+      int                 first;
+      int                 last;
+      int                 between;
+      logic        [15:0] keep_sec[$];
+      logic        [15:0] keep_ded[$];
+      check(got_golden.size() + 10 < exp_golden.size(),
+            "repair in prefetch: the streams were not still being fetched");
+      g0 = granted.size();
+      got_rec.delete();
+      rep_dones = 0;
+      pulse_rep(1'b0);
+      wait_records("repair in prefetch");
+      first   = -1;
+      last    = -1;
+      between = 0;
+      foreach (granted[n]) begin
+        if (granted[n] >= 16'hCFE0 && granted[n] < 16'hCFE0 + 16'(2 * REP_MEMS)) begin
+          if (first < 0) begin
+            first = n;
+          end
+          last = n;
+        end
+      end
+      for (int n = first; n <= last && first >= 0; n++) begin
+        if (!(granted[n] >= 16'hCFE0 && granted[n] < 16'hCFE0 + 16'(2 * REP_MEMS))) begin
+          between++;
+        end
+      end
+      check(first >= 0 && first <= int'(g0) + 2, $sformatf(
+            "repair in prefetch: first record read %0d grants after the request", first - g0));
+      check(between == 0, $sformatf("repair in prefetch: %0d stream reads between", between));
+      // the records' errors are checked with the records, the streams have none
+      expect_records(16'hD000);
+      check(got_rec.size() == exp_rec.size(), "repair in prefetch: record count");
+      foreach (got_rec[k]) begin
+        check(
+            got_rec[k].idx == k && got_rec[k].ded == exp_rec[k].ded &&
+              (exp_rec[k].ded || got_rec[k].data == exp_rec[k].data),
+            $sformatf("repair in prefetch: record %0d", k));
+      end
+      check(same_set(got_sec, exp_sec) && got_ded == exp_ded.size(),
+            "repair in prefetch: ECC events of the records");
+      keep_sec = got_sec;
+      sec_total += keep_sec.size();
+      got_sec.delete();
+      got_ded = 0;
+      golden_pct = 100;
+      expect_streams(16'hD000);
+      wait_streams("repair in prefetch");
+      check_run("repair in prefetch", 1'b0);
+      check(sec_count == CNT16_W'(sec_total), "repair in prefetch: ECC_SEC_COUNT");
+      end_run();
+    end
+    $display("tb_nsn_gld: repair in prefetch done, cycle %0d", cycles);
+
+    // Cancel with reads in flight, stale answers, then a fetch that outlives
+    // the run around it
+    lat_min = 10;
+    lat_max = 14;
+    build_records(16'h2345);
+    expect_records(16'h2345);
+    clear_observed();
+    otp_base = 16'h2345;
+    pulse_rep(1'b0);
+    begin
+      int unsigned waited;
+      waited = 0;
+      while (otp_pending.size() < 2 && waited < 100) begin
+        @(negedge clk);
+        waited++;
+      end
+    end
+    check(otp_pending.size() >= 2, "repair cancel: no reads in flight");
+    pulse_rep(1'b1);
+    repeat (QUIET_CYCLES) @(negedge clk);
+    check(got_rec.size() == 0 && rep_dones == 0, "repair cancel: record after the cancel");
+    check(!otp_req, "repair cancel: reads after the cancel");
+    build_image(16'h3400, 20, 30, 4, 2, 2, DESC_MARKER);
+    start_otp_run(16'h3400);
+    otp_base = 16'h2345;
+    pulse_rep(1'b1);
+    pulse_rep(1'b0);
+    // Answers to addresses not at the head of the reads in flight are dropped
+    wait (got_rec.size() >= 1);
+    @(negedge clk);
+    stale_pending.push_back('{addr: rec_addr(16'h2345, 0, 0), code: encode(32'hDEAD_0001) ^ 39'h3
+                            });
+    repeat (3) @(negedge clk);
+    stale_pending.push_back('{addr: rec_addr(16'h2345, 0, 1), code: encode(32'hDEAD_0002)});
+    stale_pending.push_back('{addr: 16'h3400, code: encode(32'hDEAD_0003)});
+    run_active = 1'b0;
+    wait_records("repair after cancel");
+    check_records("repair after cancel");
+    end_run();
+    $display("tb_nsn_gld: repair cancel and stale done, cycle %0d", cycles);
 
     // Round robin: with a golden consumer always ready, seeds and masks still
     // arrive while most goldens are unfetched
