@@ -1482,9 +1482,15 @@ o_rep_update    out 1        repair chain update
 i_rep_so        in  1        repair chain output, from collar NUM_MEMS - 1
 =============== === ======== ==================================================
 
-o_mb_en is high for a collar from the first to the last cycle of every
-pass that includes its memory, and a collar steers its memory to the bus
-only while its enable is high and o_test_mode is low. The strobes
+o_mb_en selects the collars that act in a cycle. It is high for every
+memory of the pass in the clear cycle, the two query cycles, the
+MBIST_LAT cycles that follow them and the drain after an abort. During the
+operations, pauses and the two idle slots of a group it is high for the
+group's memories of the pass, in a marked-read slot for the addressed
+collar alone, and in the merge cycle for the memories that merge. A collar
+steers its memory to the bus only while its enable is high and o_test_mode
+is low, and it completes the fail slots of operations already taken after
+its enable falls. The strobes
 o_mb_valid, o_mb_clear, o_mb_merge and o_mb_query act only in collars whose
 enable is high in the same cycle. At most one of o_mb_valid, o_mb_query,
 o_mb_clear and o_mb_merge is high in a cycle.
@@ -1617,8 +1623,9 @@ with only that collar's enable bit high, then one more idle cycle. The
 marked read carries the background and polarity of the last write
 operation of the group's last background, and the collar inverts its expected data, so it fails whenever at
 least one compared bit of address 0 holds its written value. The analyzer
-ignores a marked read. Over those M + 2 slots the engine requires each
-collar's fail bit to be high exactly in the slot of its own marked read.
+ignores a marked read. Over those M + 2 slots the engine requires the fail bit of every collar
+of the block, in the group or not, to be high exactly in the slot of its
+own marked read and low in every other slot.
 Any other value fails the run with reason MBIST, sets MB_STATUS.COLLAR_FAIL
 and records the collar's index. A table without a write element is refused
 at the descriptor check (section 15.9).

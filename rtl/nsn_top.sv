@@ -13,7 +13,11 @@ module nsn_top
     parameter logic        [WDOG_W-1:0] START_WDOG_RST = 32'd50_000_000,
     parameter logic        [WDOG_W-1:0] RUN_WDOG_RST   = 32'd9_500_000,
     parameter logic        [WDOG_W-1:0] RELEASE_CYC    = 32'd100_000,
-    parameter int unsigned              SAVE_DEPTH     = 1024
+    parameter int unsigned              SAVE_DEPTH     = 1024,
+    parameter int unsigned              NUM_MEMS       = 4,
+    parameter logic [MAX_MEMS*MEM_AW_W-1:0] MEM_AW = {
+      {(MAX_MEMS - 4) * MEM_AW_W{1'b0}}, 5'd10, 5'd7, 5'd8, 5'd6
+    }
 ) (
     // clocks, resets and straps
     input  logic                    i_clk,
@@ -55,6 +59,26 @@ module nsn_top
     // shift-power token
     output logic                    o_pwr_req,
     input  logic                    i_pwr_gnt,
+    // memory BIST bus and repair chain
+    input  logic                    i_rep_rst_n,
+    output logic                    o_rep_rst_n,
+    output logic                    o_mb_valid,
+    output logic                    o_mb_write,
+    output logic                    o_mb_data,
+    output logic [             1:0] o_mb_bg,
+    output logic                    o_mb_mark,
+    output logic                    o_mb_query,
+    output logic                    o_mb_clear,
+    output logic                    o_mb_merge,
+    output logic                    o_mb_row_fast,
+    output logic [   MB_ADDR_W-1:0] o_mb_addr,
+    output logic [    NUM_MEMS-1:0] o_mb_en,
+    input  logic [    NUM_MEMS-1:0] i_mb_fail,
+    output logic                    o_rep_si,
+    output logic                    o_rep_shift,
+    output logic                    o_rep_capture,
+    output logic                    o_rep_update,
+    input  logic                    i_rep_so,
     // OTP read port
     output logic                    o_otp_req,
     output logic [  OTP_ADDR_W-1:0] o_otp_addr,
@@ -178,10 +202,29 @@ module nsn_top
   end
 
   // ==========================================================================
+  // Memory parameter rules
+  // ==========================================================================
+  // The units take the count clamped to its range, so that a bad override
+  // stops at the rule below rather than inside a unit.
+  localparam int unsigned MEMS = (NUM_MEMS < 1) ? 1 : ((NUM_MEMS > MAX_MEMS) ? MAX_MEMS : NUM_MEMS);
+
+  if ((NUM_MEMS < 1) || (NUM_MEMS > MAX_MEMS)) begin : g_num_mems_rule
+    $fatal(1, "nsn_top: NUM_MEMS %0d outside 1 to %0d", NUM_MEMS, MAX_MEMS);
+  end
+
+  for (genvar k = 0; k < MEMS; k++) begin : g_mem_aw_rule
+    localparam int unsigned AW = int'(MEM_AW[k*MEM_AW_W+:MEM_AW_W]);
+    if ((AW < 1) || (AW > MB_ADDR_W)) begin : g_bad
+      $fatal(1, "nsn_top: MEM_AW of memory %0d is %0d, outside 1 to %0d", k, AW, MB_ADDR_W);
+    end
+  end
+
+  // ==========================================================================
   // Reset and input synchronizers
   // ==========================================================================
   logic rst_n;
   logic axi_rst_n;
+  logic rep_rst_n;
   logic pwr_good;
   logic sm_start;
   logic sm_abort;
@@ -198,6 +241,15 @@ module nsn_top
       .i_rst_n(i_axi_rst_n),
       .o_rst_n(axi_rst_n)
   );
+
+  // The collars take the synchronized repair reset as their own
+  nsn_rst_sync u_rep_rst_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rep_rst_n),
+      .o_rst_n(rep_rst_n)
+  );
+
+  assign o_rep_rst_n = rep_rst_n;
 
   nsn_sync #(
       .WIDTH(4)
@@ -269,7 +321,7 @@ module nsn_top
   logic                         test_mode;
   logic                         in_system;
   reason_e                      reason;
-  logic       [            2:0] kon_state;
+  logic       [            3:0] kon_state;
   start_src_e                   source;
   logic                         run_start;
   logic                         start_refused;
@@ -337,6 +389,53 @@ module nsn_top
   logic                         suspended;
   logic                         sav_clear;
   logic                         crc_equal;
+  mb_cfg_t                      mb_cfg;
+  mb_cfg_t                      mb_desc_cfg;
+  logic                         mb_desc_we;
+  logic                         tap_cfg_src;
+  logic                         rep_load_cmd;
+  logic                         rep_read_cmd;
+  logic                         win_we;
+  logic       [  MEM_IDX_W:0]   win_word;
+  logic       [ APB_DATA_W-1:0] win_wdata;
+  rep_rec_t   [   MAX_MEMS-1:0] win;
+  logic       [            2:0] status_w1c;
+  logic                         len_start;
+  logic                         len_done;
+  logic                         len_refused;
+  logic                         mb_run_start;
+  logic                         phase_start;
+  logic                         phase_done;
+  logic                         phase_fail;
+  logic                         mb_abort;
+  logic                         load_start;
+  logic       [            1:0] load_src;
+  logic                         load_giveup;
+  logic                         load_done;
+  logic                         load_ded;
+  logic                         read_start;
+  logic                         rep_loaded;
+  logic                         chain_busy;
+  logic                         rep_fetch;
+  logic                         rep_fetch_cancel;
+  logic                         rep_rec_valid;
+  logic       [  MEM_IDX_W-1:0] rep_rec_idx;
+  logic       [  REP_REC_W-1:0] rep_rec_data;
+  logic                         rep_rec_ded;
+  logic                         rep_fetch_done;
+  logic                         st_loaded;
+  logic                         st_rep_ded;
+  logic                         st_rep_timeout;
+  logic                         st_soft_seen;
+  logic                         st_collar_fail;
+  logic       [  MEM_IDX_W-1:0] st_collar_idx;
+  logic                         st_too_long;
+  logic                         st_read_done;
+  mem_status_e [  MAX_MEMS-1:0] mem_status;
+  mb_first_t                    mb_first;
+  logic       [     WDOG_W-1:0] mb_run_len;
+  logic       [     WDOG_W-1:0] mb_cycles;
+  mb_bus_t                      mb_bus;
   logic       [      CRC_W-1:0] crc_wr;
   logic       [      CRC_W-1:0] crc_rd;
   logic                         clk_stop;
@@ -353,6 +452,7 @@ module nsn_top
   // Access: registers, configuration record and TAP
   // ==========================================================================
   nsn_acc #(
+      .NUM_MEMS      (MEMS),
       .IDCODE        (IDCODE),
       .START_WDOG_RST(START_WDOG_RST),
       .RUN_WDOG_RST  (RUN_WDOG_RST),
@@ -416,7 +516,31 @@ module nsn_top
       .o_if_clear      (if_clear),
       .i_if_status     (if_status),
       .i_if_disable    (if_disable),
-      .i_if_active     (if_active)
+      .i_if_active     (if_active),
+      .o_tap_cfg_src   (tap_cfg_src),
+      .o_mb_cfg        (mb_cfg),
+      .i_mb_desc_we    (mb_desc_we),
+      .i_mb_desc_cfg   (mb_desc_cfg),
+      .o_rep_load_cmd  (rep_load_cmd),
+      .o_rep_read_cmd  (rep_read_cmd),
+      .o_win_we        (win_we),
+      .o_win_word      (win_word),
+      .o_win_wdata     (win_wdata),
+      .i_win           (win),
+      .o_status_w1c    (status_w1c),
+      .i_st_loaded     (st_loaded),
+      .i_st_rep_ded    (st_rep_ded),
+      .i_st_rep_timeout(st_rep_timeout),
+      .i_st_soft_seen  (st_soft_seen),
+      .i_st_collar_fail(st_collar_fail),
+      .i_st_collar_idx (st_collar_idx),
+      .i_st_too_long   (st_too_long),
+      .i_st_read_done  (st_read_done),
+      .i_chain_busy    (chain_busy),
+      .i_mem_status    (mem_status),
+      .i_first         (mb_first),
+      .i_run_len       (mb_run_len),
+      .i_cycles        (mb_cycles)
   );
 
   // ==========================================================================
@@ -497,6 +621,26 @@ module nsn_top
       .o_if_pass_rail    (o_if_pass_rail),
       .o_if_fail_rail    (o_if_fail_rail),
       .o_if_toggle       (o_if_toggle),
+      .i_mb_cfg          (mb_cfg),
+      .i_rep_load_cmd    (rep_load_cmd),
+      .i_rep_read_cmd    (rep_read_cmd),
+      .i_tap_cfg_src     (tap_cfg_src),
+      .o_len_start       (len_start),
+      .i_len_done        (len_done),
+      .i_len_refused     (len_refused),
+      .o_mb_run_start    (mb_run_start),
+      .o_phase_start     (phase_start),
+      .i_phase_done      (phase_done),
+      .i_phase_fail      (phase_fail),
+      .o_mb_abort        (mb_abort),
+      .o_load_start      (load_start),
+      .o_load_src        (load_src),
+      .o_load_giveup     (load_giveup),
+      .i_load_done       (load_done),
+      .i_load_ded        (load_ded),
+      .o_read_start      (read_start),
+      .i_loaded          (rep_loaded),
+      .i_chain_busy      (chain_busy),
       .i_part_awid     (i_part_awid),
       .i_part_awaddr   (i_part_awaddr),
       .i_part_awlen    (i_part_awlen),
@@ -576,7 +720,9 @@ module nsn_top
   // ==========================================================================
   // OTP fetch
   // ==========================================================================
-  nsn_gld u_gld (
+  nsn_gld #(
+      .NUM_MEMS(MEMS)
+  ) u_gld (
       .i_clk          (i_clk),
       .i_rst_n        (rst_n),
       .i_otp_base     (i_otp_base),
@@ -614,7 +760,16 @@ module nsn_top
       .o_ded_addr_vld (ded_addr_vld),
       .o_ded_addr     (ded_addr),
       .o_sec_event    (sec_event),
-      .o_ded_event    (ded_event)
+      .o_ded_event    (ded_event),
+      .o_mb_cfg_we    (mb_desc_we),
+      .o_mb_cfg       (mb_desc_cfg),
+      .i_rep_fetch    (rep_fetch),
+      .i_rep_fetch_cancel(rep_fetch_cancel),
+      .o_rep_rec_valid(rep_rec_valid),
+      .o_rep_rec_idx  (rep_rec_idx),
+      .o_rep_rec_data (rep_rec_data),
+      .o_rep_rec_ded  (rep_rec_ded),
+      .o_rep_fetch_done(rep_fetch_done)
   );
 
   // ==========================================================================
@@ -829,6 +984,80 @@ module nsn_top
       .o_tp_en    (o_tp_en),
       .o_tp_rnd   (o_tp_rnd)
   );
+
+  // ==========================================================================
+  // Memory BIST engine and repair chain
+  // ==========================================================================
+  nsn_mbist #(
+      .NUM_MEMS(MEMS),
+      .MEM_AW  (MEM_AW)
+  ) u_mbist (
+      .i_clk             (i_clk),
+      .i_rst_n           (rst_n),
+      .i_rep_rst_n       (rep_rst_n),
+      .i_mb_cfg          (mb_cfg),
+      .i_cfg             (cfg),
+      .i_run_wdog        (run_wdog),
+      .i_len_start       (len_start),
+      .o_len_done        (len_done),
+      .o_len_refused     (len_refused),
+      .i_run_start       (mb_run_start),
+      .i_phase_start     (phase_start),
+      .i_abort           (mb_abort),
+      .o_phase_done      (phase_done),
+      .o_phase_fail      (phase_fail),
+      .i_load_start      (load_start),
+      .i_load_src        (load_src),
+      .i_load_giveup     (load_giveup),
+      .o_load_done       (load_done),
+      .o_load_ded        (load_ded),
+      .i_read_start      (read_start),
+      .o_loaded          (rep_loaded),
+      .o_chain_busy      (chain_busy),
+      .o_rep_fetch       (rep_fetch),
+      .o_rep_fetch_cancel(rep_fetch_cancel),
+      .i_rep_rec_valid   (rep_rec_valid),
+      .i_rep_rec_idx     (rep_rec_idx),
+      .i_rep_rec_data    (rep_rec_data),
+      .i_rep_rec_ded     (rep_rec_ded),
+      .i_rep_fetch_done  (rep_fetch_done),
+      .i_win_we          (win_we),
+      .i_win_word        (win_word),
+      .i_win_wdata       (win_wdata),
+      .o_win             (win),
+      .i_status_w1c      (status_w1c),
+      .o_st_loaded       (st_loaded),
+      .o_st_rep_ded      (st_rep_ded),
+      .o_st_rep_timeout  (st_rep_timeout),
+      .o_st_soft_seen    (st_soft_seen),
+      .o_st_collar_fail  (st_collar_fail),
+      .o_st_collar_idx   (st_collar_idx),
+      .o_st_too_long     (st_too_long),
+      .o_st_read_done    (st_read_done),
+      .o_mem_status      (mem_status),
+      .o_first           (mb_first),
+      .o_run_len         (mb_run_len),
+      .o_cycles          (mb_cycles),
+      .o_bus             (mb_bus),
+      .o_mb_en           (o_mb_en),
+      .i_mb_fail         (i_mb_fail),
+      .o_rep_si          (o_rep_si),
+      .o_rep_shift       (o_rep_shift),
+      .o_rep_capture     (o_rep_capture),
+      .o_rep_update      (o_rep_update),
+      .i_rep_so          (i_rep_so)
+  );
+
+  assign o_mb_valid    = mb_bus.valid;
+  assign o_mb_write    = mb_bus.write;
+  assign o_mb_data     = mb_bus.data;
+  assign o_mb_bg       = mb_bus.bg;
+  assign o_mb_mark     = mb_bus.mark;
+  assign o_mb_query    = mb_bus.query;
+  assign o_mb_clear    = mb_bus.clear;
+  assign o_mb_merge    = mb_bus.merge;
+  assign o_mb_row_fast = mb_bus.row_fast;
+  assign o_mb_addr     = mb_bus.addr;
 
   // ==========================================================================
   // Assertions
