@@ -306,6 +306,9 @@ class CutSim:
             base, _, index = node.name.partition('[')
             bit = int(index[:-1]) if index else 0
             self.ports.setdefault(base, {})[bit] = i
+        # Ports that only reach the memory cell have no reader in the model
+        for name in x_sources['sram'].get('pins', []):
+            self.ports.pop(name, None)
         self.pin_defaults = dict(PIN_DEFAULTS)
         self.pin_defaults.update(self.chains.get('test_pins', {}))
         self._sims = {}

@@ -19,7 +19,9 @@ BUILD = Path(os.environ.get('NSN_FIXTURE', ROOT / 'build' / 'fixture'))
 NETLIST = BUILD / 'cut_scan.v'
 CHAINS = BUILD / 'chains.json'
 FOURSTATE_HOOK = ROOT / 'tools' / 'fixture_gatesim.sh'
-SOURCES = [ROOT / 'dv/fixture/cells.v', ROOT / 'dv/fixture/rtl/nsn_cut_sram.sv', NETLIST,
+SOURCES = [ROOT / 'rtl/nsn_pkg.sv', ROOT / 'rtl/nsn_bira.sv', ROOT / 'rtl/nsn_mcol.sv',
+           ROOT / 'dv/tb/tb_mem_model.sv',
+           ROOT / 'dv/fixture/cells.v', ROOT / 'dv/fixture/rtl/nsn_cut_sram.sv', NETLIST,
            ROOT / 'dv/fixture/tb/tb_cut_scan.sv']
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))

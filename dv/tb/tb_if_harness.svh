@@ -215,7 +215,7 @@ task automatic if_wait_state_known(input int unsigned limit);
   for (int unsigned i = 0; i < limit; i++) begin
     known = !$isunknown(cut_state_dut);
     for (int unsigned w = 0; w < CUT_MEM_WORDS; w++) begin
-      known &= !$isunknown(u_cut.u_hist.mem_r[w]);
+      known &= !$isunknown(u_cut.u_hist.u_ram.mem_r[w]);
     end
     if (known) return;
     @(posedge clk);
@@ -241,7 +241,7 @@ function automatic bit if_compare_all(input string where);
   end
   if (word >= 0) begin
     if_cmp_error($sformatf("%s: memory word %0d is %h, reference %h", where, word,
-                           u_cut.u_hist.mem_r[word], u_cut_ref.u_hist.mem_r[word]));
+                           u_cut.u_hist.u_ram.mem_r[word], u_cut_ref.u_hist.u_ram.mem_r[word]));
   end
   return flop < 0 && word < 0;
 endfunction

@@ -188,4 +188,73 @@ package tb_pkg;
     return {check, data};
   endfunction
 
+  // ==========================================================================
+  // Memory BIST registers and rules
+  // ==========================================================================
+  localparam logic [11:0] REG_MB_CFG0 = 12'h200;
+  localparam logic [11:0] REG_MB_STATUS = 12'h220;
+  localparam logic [11:0] REG_MB_MEM_STATUS0 = 12'h224;
+  localparam logic [11:0] REG_MB_MEM_STATUS1 = 12'h228;
+  localparam logic [11:0] REG_MB_FIRST_FAIL = 12'h22C;
+  localparam logic [11:0] REG_MB_FIRST_ADDR = 12'h230;
+  localparam logic [11:0] REG_MB_RUN_LEN = 12'h234;
+  localparam logic [11:0] REG_MB_CYCLES = 12'h238;
+  localparam logic [11:0] REG_REP_CTRL = 12'h23C;
+  localparam logic [11:0] REG_REP_WIN = 12'h300;
+
+  localparam logic [31:0] MB_CFG_RESET[7] = '{
+      32'h0000_0314, 32'h500C_4002, 32'h900C_5009, 32'h4000_9009, 32'h0000_4002, 32'h0, 32'h0000_000F
+  };
+
+  // MB_STATUS fields
+  localparam int unsigned MB_ST_LOADED = 0;
+  localparam int unsigned MB_ST_REP_DED = 1;
+  localparam int unsigned MB_ST_REP_TIMEOUT = 2;
+  localparam int unsigned MB_ST_SOFT_SEEN = 3;
+  localparam int unsigned MB_ST_COLLAR_FAIL = 4;
+  localparam int unsigned MB_ST_COLLAR_IDX_LSB = 8;
+  localparam int unsigned MB_ST_TOO_LONG = 12;
+  localparam int unsigned MB_ST_CHAIN_BUSY = 13;
+  localparam int unsigned MB_ST_READ_DONE = 14;
+
+  // REP_CTRL bits, run content codes and the two new verdict reasons
+  localparam int unsigned REP_CTRL_LOAD = 0;
+  localparam int unsigned REP_CTRL_READ = 1;
+  localparam logic [1:0] CONTENT_LBIST = 2'd0;
+  localparam logic [1:0] CONTENT_MBIST = 2'd1;
+  localparam logic [1:0] CONTENT_MBIST_LBIST = 2'd2;
+  localparam logic [3:0] REASON_MBIST = 4'd14;
+  localparam logic [3:0] REASON_REP_LOAD = 4'd15;
+  localparam logic [3:0] STATE_MBIST = 4'd8;
+  localparam logic [3:0] STATE_LOAD = 4'd9;
+
+  // Fail bit of a bus operation arrives this many cycles after it
+  localparam int unsigned MBIST_LAT = 4;
+
+  // Fixture memories: index k is the collar's place on the bus and chain
+  localparam int unsigned MB_NUM_MEMS = 4;
+  localparam int unsigned MB_DEPTH[MB_NUM_MEMS] = '{64, 256, 128, 1024};
+  localparam int unsigned MB_WIDTH[MB_NUM_MEMS] = '{16, 32, 8, 128};
+  localparam int unsigned MB_COL_MUX[MB_NUM_MEMS] = '{1, 4, 2, 8};
+  localparam int unsigned MB_SPARE_ROWS[MB_NUM_MEMS] = '{1, 2, 0, 0};
+  localparam int unsigned MB_SPARE_COLS[MB_NUM_MEMS] = '{1, 2, 0, 2};
+  localparam int unsigned MB_DOMAIN[MB_NUM_MEMS] = '{1, 0, 2, 3};
+
+  // Status of a memory after a run, section 15.7 of the specification
+  localparam logic [2:0] MEM_NOT_TESTED = 3'd0;
+  localparam logic [2:0] MEM_PASS = 3'd1;
+  localparam logic [2:0] MEM_PASS_FUSE = 3'd2;
+  localparam logic [2:0] MEM_PASS_SOFT = 3'd3;
+  localparam logic [2:0] MEM_FAIL_REPAIRABLE = 3'd4;
+  localparam logic [2:0] MEM_UNREPAIRABLE = 3'd5;
+
+  // Slots of one group in a pass: ops counts the operations of the march
+  // elements, pause_units the LENGTH of the pauses
+  function automatic longint unsigned mb_group_len(input int unsigned depth, input int unsigned ops,
+                                                   input int unsigned pause_units,
+                                                   input int unsigned backgrounds,
+                                                   input int unsigned memories);
+    return longint'(backgrounds) * (longint'(depth) * ops + 256 * longint'(pause_units)) + memories + 2;
+  endfunction
+
 endpackage

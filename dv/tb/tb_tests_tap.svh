@@ -1175,7 +1175,7 @@ end
 
 task automatic tap_force_x_sources();
 `ifndef VERILATOR
-  force u_cut.u_hist.rdata_r = 'x;
+  force u_cut.u_hist.u_ram.rdata_r = 'x;
   force u_cut.\u_frame_sync.meta_r .Q = 1'bx;
   force u_cut.\u_frame_sync.sync_r .Q = 1'bx;
   force u_cut.\u_dbg.hold_r[0] .Q = 1'bx;

@@ -48,6 +48,12 @@ module tb_top;
   logic        [            7:0] tester_si = '0;
   logic        [           15:0] adc_data = '0;
   logic                          adc_valid = 1'b0;
+  logic                          rep_rst_n = 1'b1;
+
+  initial begin
+    #1;
+    rep_rst_n = 1'b0;
+  end
 
   // ==========================================================================
   // Block outputs
@@ -92,6 +98,35 @@ module tb_top;
   logic                          part_rst_n;
   logic        [            7:0] tester_so;
   logic                          tester_strobe;
+
+  // Memory BIST bus and repair chain
+  localparam int unsigned NUM_MEMS = MB_NUM_MEMS;
+  localparam logic [79:0] MEM_AW = {60'd0, 5'd10, 5'd7, 5'd8, 5'd6};
+
+  logic                          cut_rep_rst_n;
+  logic                          mb_valid;
+  logic                          mb_write;
+  logic                          mb_data;
+  logic        [            1:0] mb_bg;
+  logic                          mb_mark;
+  logic                          mb_query;
+  logic                          mb_clear;
+  logic                          mb_merge;
+  logic                          mb_row_fast;
+  logic        [           15:0] mb_addr;
+  logic        [   NUM_MEMS-1:0] mb_en;
+  logic        [   NUM_MEMS-1:0] mb_fail;
+  logic                          rep_si;
+  logic                          rep_shift;
+  logic                          rep_capture;
+  logic                          rep_update;
+  logic        [     NUM_MEMS:0] rep_chain;
+  logic        [   NUM_MEMS-1:0] collar_en;
+  logic        [   NUM_MEMS-1:0] collar_fail;
+  logic        [   NUM_MEMS-1:0] en_stuck = '0;
+  logic        [   NUM_MEMS-1:0] en_stuck_value = '0;
+  logic        [   NUM_MEMS-1:0] fail_stuck = '0;
+  logic        [   NUM_MEMS-1:0] fail_stuck_value = '0;
 
   // AXI4, partition side
   logic        [            3:0] part_awid;
@@ -199,7 +234,10 @@ module tb_top;
   // ==========================================================================
   // Design under test
   // ==========================================================================
-  nsn_top u_dut (
+  nsn_top #(
+      .NUM_MEMS(NUM_MEMS),
+      .MEM_AW  (MEM_AW)
+  ) u_dut (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
       .i_axi_rst_n    (axi_rst_n),
@@ -326,8 +364,29 @@ module tb_top;
       .o_part_rresp   (part_rresp),
       .o_part_rlast   (part_rlast),
       .o_part_rvalid  (part_rvalid),
-      .i_part_rready  (part_rready)
+      .i_part_rready  (part_rready),
+      .i_rep_rst_n    (rep_rst_n),
+      .o_rep_rst_n    (cut_rep_rst_n),
+      .o_mb_valid     (mb_valid),
+      .o_mb_write     (mb_write),
+      .o_mb_data      (mb_data),
+      .o_mb_bg        (mb_bg),
+      .o_mb_mark      (mb_mark),
+      .o_mb_query     (mb_query),
+      .o_mb_clear     (mb_clear),
+      .o_mb_merge     (mb_merge),
+      .o_mb_row_fast  (mb_row_fast),
+      .o_mb_addr      (mb_addr),
+      .o_mb_en        (mb_en),
+      .i_mb_fail      (mb_fail),
+      .o_rep_si       (rep_si),
+      .o_rep_shift    (rep_shift),
+      .o_rep_capture  (rep_capture),
+      .o_rep_update   (rep_update),
+      .i_rep_so       (rep_chain[NUM_MEMS])
   );
+
+  assign rep_chain[0] = rep_si;
 
   // ==========================================================================
   // Circuit under test
@@ -379,8 +438,131 @@ module tb_top;
       .i_cfg_wdata(wl_drive ? wl_cfg_wdata : 32'd0),
       .o_det_valid(cut_det_valid),
       .o_peak_bin (cut_peak_bin),
-      .o_crc      (cut_crc)
+      .o_crc      (cut_crc),
+      .i_rep_rst_n  (cut_rep_rst_n),
+      .i_mb_valid   (mb_valid),
+      .i_mb_write   (mb_write),
+      .i_mb_data    (mb_data),
+      .i_mb_bg      (mb_bg),
+      .i_mb_mark    (mb_mark),
+      .i_mb_query   (mb_query),
+      .i_mb_clear   (mb_clear),
+      .i_mb_merge   (mb_merge),
+      .i_mb_row_fast(mb_row_fast),
+      .i_mb_addr    (mb_addr),
+      .i_mb_en      (collar_en[0]),
+      .o_mb_fail    (collar_fail[0]),
+      .i_rep_si     (rep_chain[0]),
+      .i_rep_shift  (rep_shift),
+      .i_rep_capture(rep_capture),
+      .i_rep_update (rep_update),
+      .o_rep_so     (rep_chain[1])
   );
+
+  // ==========================================================================
+  // Memories of the partition beside the slice
+  // ==========================================================================
+  // Memory 0 sits inside the slice. A test can hold one collar's enable
+  // input or fail output at a value to model a stuck line.
+  assign collar_en = (mb_en & ~en_stuck) | (en_stuck_value & en_stuck);
+  assign mb_fail   = (collar_fail & ~fail_stuck) | (fail_stuck_value & fail_stuck);
+
+  // Functional ports of memories 1 to 3, driven by the tests
+  logic                f_ce      [NUM_MEMS];
+  logic                f_we      [NUM_MEMS];
+  logic [        15:0] f_waddr   [NUM_MEMS];
+  logic [        15:0] f_raddr   [NUM_MEMS];
+  logic [       127:0] f_wdata   [NUM_MEMS];
+  logic [       127:0] f_rdata   [NUM_MEMS];
+
+  initial begin
+    for (int k = 0; k < NUM_MEMS; k++) begin
+      f_ce[k]    = 1'b0;
+      f_we[k]    = 1'b0;
+      f_waddr[k] = '0;
+      f_raddr[k] = '0;
+      f_wdata[k] = '0;
+    end
+  end
+
+  assign f_rdata[0] = '0;
+
+  for (genvar k = 1; k < NUM_MEMS; k++) begin : g_mem
+    localparam int unsigned DEPTH = MB_DEPTH[k];
+    localparam int unsigned WIDTH = MB_WIDTH[k];
+    localparam int unsigned AW = $clog2(DEPTH);
+    localparam int unsigned PAW = $clog2(DEPTH + MB_SPARE_ROWS[k] * MB_COL_MUX[k]);
+    localparam int unsigned PW = WIDTH + MB_SPARE_COLS[k];
+
+    logic           m_ce;
+    logic           m_we;
+    logic [PAW-1:0] m_waddr;
+    logic [PAW-1:0] m_raddr;
+    logic [ PW-1:0] m_wdata;
+    logic [ PW-1:0] m_rdata;
+    logic [WIDTH-1:0] rdata;
+
+    nsn_mcol #(
+        .DEPTH     (DEPTH),
+        .WIDTH     (WIDTH),
+        .COL_MUX   (MB_COL_MUX[k]),
+        .SPARE_ROWS(MB_SPARE_ROWS[k]),
+        .SPARE_COLS(MB_SPARE_COLS[k]),
+        .DUAL_PORT (1'b0)
+    ) u_mcol (
+        .i_clk        (netlist_clk[MB_DOMAIN[k]]),
+        .i_rst_n      (cut_rep_rst_n),
+        .i_test_mode  (test_mode),
+        .i_mb_valid   (mb_valid),
+        .i_mb_write   (mb_write),
+        .i_mb_data    (mb_data),
+        .i_mb_bg      (mb_bg),
+        .i_mb_mark    (mb_mark),
+        .i_mb_query   (mb_query),
+        .i_mb_clear   (mb_clear),
+        .i_mb_merge   (mb_merge),
+        .i_mb_row_fast(mb_row_fast),
+        .i_mb_addr    (mb_addr),
+        .i_mb_en      (collar_en[k]),
+        .o_mb_fail    (collar_fail[k]),
+        .i_rep_si     (rep_chain[k]),
+        .i_rep_shift  (rep_shift),
+        .i_rep_capture(rep_capture),
+        .i_rep_update (rep_update),
+        .o_rep_so     (rep_chain[k+1]),
+        .i_f_ce       (f_ce[k]),
+        .i_f_we       (f_we[k]),
+        .i_f_waddr    (f_waddr[k][AW-1:0]),
+        .i_f_raddr    (f_raddr[k][AW-1:0]),
+        .i_f_wdata    (f_wdata[k][WIDTH-1:0]),
+        .o_f_rdata    (rdata),
+        .o_m_ce       (m_ce),
+        .o_m_we       (m_we),
+        .o_m_waddr    (m_waddr),
+        .o_m_raddr    (m_raddr),
+        .o_m_wdata    (m_wdata),
+        .i_m_rdata    (m_rdata)
+    );
+
+    tb_mem_model #(
+        .DEPTH     (DEPTH),
+        .WIDTH     (WIDTH),
+        .COL_MUX   (MB_COL_MUX[k]),
+        .SPARE_ROWS(MB_SPARE_ROWS[k]),
+        .SPARE_COLS(MB_SPARE_COLS[k]),
+        .DUAL_PORT (1'b0)
+    ) u_ram (
+        .i_clk  (netlist_clk[MB_DOMAIN[k]]),
+        .i_ce   (m_ce),
+        .i_we   (m_we),
+        .i_waddr(m_waddr),
+        .i_raddr(m_raddr),
+        .i_wdata(m_wdata),
+        .o_rdata(m_rdata)
+    );
+
+    assign f_rdata[k] = 128'(rdata);
+  end
 
   // ==========================================================================
   // Reference copy and workload
@@ -419,7 +601,25 @@ module tb_top;
       .i_cfg_wdata(wl_cfg_wdata),
       .o_det_valid(ref_det_valid),
       .o_peak_bin (ref_peak_bin),
-      .o_crc      (ref_crc)
+      .o_crc      (ref_crc),
+      .i_rep_rst_n  (cut_rep_rst_n),
+      .i_mb_valid   (1'b0),
+      .i_mb_write   (1'b0),
+      .i_mb_data    (1'b0),
+      .i_mb_bg      (2'd0),
+      .i_mb_mark    (1'b0),
+      .i_mb_query   (1'b0),
+      .i_mb_clear   (1'b0),
+      .i_mb_merge   (1'b0),
+      .i_mb_row_fast(1'b0),
+      .i_mb_addr    (16'd0),
+      .i_mb_en      (1'b0),
+      .o_mb_fail    (),
+      .i_rep_si     (1'b0),
+      .i_rep_shift  (1'b0),
+      .i_rep_capture(1'b0),
+      .i_rep_update (1'b0),
+      .o_rep_so     ()
   );
 
   tb_workload u_workload (
@@ -812,6 +1012,7 @@ module tb_top;
     axi_rst_n = 1'b1;
     trst_n    = 1'b1;
     rst_n     = 1'b1;
+    rep_rst_n = 1'b1;
     wait_cycles(RELEASE_EDGES + 1);
   endtask
 
@@ -1391,6 +1592,7 @@ module tb_top;
   `include "tb_tests_wdog.svh"
   `include "tb_tests_if.svh"
   `include "tb_if_harness.svh"
+  `include "tb_tests_mb.svh"
 
   initial begin : main
     int unsigned     value;
@@ -1486,6 +1688,7 @@ module tb_top;
         if (!handled) run_tests_tap(test_name, handled);
         if (!handled) run_tests_wdog(test_name, handled);
         if (!handled) run_tests_if(test_name, handled);
+        if (!handled) run_tests_mb(test_name, handled);
         if (!handled) $fatal(1, "unknown test %s", test_name);
       end
     endcase
