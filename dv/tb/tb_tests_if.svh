@@ -446,10 +446,10 @@ endtask
 // known values while the partition reset after the key-on run is held, so
 // that the partition runs from a known state as silicon does.
 task automatic ift_fill_partition();
-  for (int unsigned w = 0; w < $size(u_cut.u_hist.mem_r); w++) begin
-    u_cut.u_hist.mem_r[w] = 16'($urandom);
+  for (int unsigned w = 0; w < $size(u_cut.u_hist.u_ram.mem_r); w++) begin
+    u_cut.u_hist.u_ram.mem_r[w] = 17'($urandom);
   end
-  u_cut.u_hist.rdata_r = 16'($urandom);
+  u_cut.u_hist.u_ram.rdata_r = 17'($urandom);
   u_cut.\u_dbg.hold_r[0] .Q = 1'($urandom);
   u_cut.\u_dbg.hold_r[1] .Q = 1'($urandom);
   u_cut.\u_dbg.hold_r[2] .Q = 1'($urandom);
