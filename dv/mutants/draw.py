@@ -37,7 +37,7 @@ UNIT_TEST = {
     "nsn_sav.sv": "unit-tb_nsn_sav",
     "nsn_occ.sv": "unit-tb_nsn_seq",
     "nsn_tpx.sv": "unit-tb_nsn_seq",
-    "nsn_kon.sv": "unit-tb_nsn_kon",
+    "nsn_kon.sv": "unit-tb_nsn_kon_mb+unit-tb_nsn_kon",
     "nsn_kon_slice.sv": "unit-tb_nsn_kon",
     "nsn_fence.sv": "unit-tb_nsn_fence",
     "nsn_gld.sv": "unit-tb_nsn_gld",
@@ -46,6 +46,15 @@ UNIT_TEST = {
     "nsn_secded.sv": "unit-tb_nsn_gld",
     "nsn_fifo.sv": "unit-tb_nsn_gld",
     "nsn_acc.sv": "unit-tb_nsn_acc+unit-tb_nsn_tap",
+    "nsn_acc_mb.sv": "unit-tb_nsn_acc+unit-tb_nsn_tap",
+    "nsn_mbist.sv": "unit-tb_nsn_mbist",
+    "nsn_mbist_seq.sv": "unit-tb_nsn_mbist",
+    "nsn_mbist_chk.sv": "unit-tb_nsn_mbist",
+    "nsn_mbist_chain.sv": "unit-tb_nsn_mbist",
+    "nsn_mbist_len.sv": "unit-tb_nsn_mbist",
+    "nsn_mbist_span.sv": "unit-tb_nsn_mbist",
+    "nsn_mcol.sv": "unit-tb_nsn_mcol",
+    "nsn_bira.sv": "unit-tb_nsn_bira+unit-tb_nsn_mcol",
 }
 
 # Fixed operator list, tried in this order; the first that applies is used

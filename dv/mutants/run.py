@@ -84,14 +84,19 @@ def run_test(sim, folder, test):
     return "survived" if passed else "killed"
 
 
+def same(line, text):
+    return line.split() == text.split()
+
+
 def apply(folder, row):
     ident, name, number, _kind, old, new, _test = row[:7]
     path = folder / "rtl" / name
     lines = path.read_text().splitlines(keepends=True)
     index = int(number) - 1
-    if index >= len(lines) or lines[index].strip() != old:
+    # Runs of spaces are not compared, because realigned columns keep the statement
+    if index >= len(lines) or not same(lines[index], old):
         # the line moved with later edits: take the nearest identical line
-        matches = [i for i, l in enumerate(lines) if l.strip() == old]
+        matches = [i for i, l in enumerate(lines) if same(l, old)]
         if not matches:
             return False
         index = min(matches, key=lambda i: abs(i - index))
