@@ -74,6 +74,17 @@ infield_fault   a fault planted in the OTP model after the passing key-on
                 flipped; {stuck: {channel: c, value: v, slice: k}}, a scan
                 input held during slice k
 
+MBIST cases add the key mbist, the MBIST descriptor, repair records and
+memory faults of the run (keys in mbist_model.MbCase.from_yaml), and write:
+
+mb_result.txt  MBIST registers, statuses and repair records after the run
+mb_trace.hex   every bus slot of the MBIST phase with its fail bits
+mb_faults.hex  the memory faults for the testbench memory model
+               (formats in mbist_model.py)
+
+The OTP error names mb_desc0 to mb_desc6 and rep<k>_lo, rep<k>_hi address
+the words below the image base.
+
 infield.hex lines, fields in hex:
   H SLICES SLICE_LEN SAVE_DIV PERIOD TOKEN_LIMIT DRAIN_LIMIT MISS_LIMIT
     SLICE_LIMIT SESSIONS L N S P K PART_RST SOFT_SHIFTS
@@ -106,6 +117,7 @@ import yaml
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
+import mbist_model                                      # noqa: E402
 import otp_image                                        # noqa: E402
 from nsn_model import (BUDGET_PCT, ChainFault, Config,  # noqa: E402
                        REASON_CODE, REPO_ROOT, RUN_WDOG_RST, RunSpec,
@@ -126,6 +138,8 @@ HEX_WORDS   = ["K", "final", "verdict", "reason", "first_fail", "ckpt_count",
                "pat_done", "misr", "sec_count", "sec_addr", "ded_addr"]
 CHECKED_WORDS = HEX_WORDS[2:]
 STIMULUS_LIMIT = 1 << 16
+ALL_REASON_CODE = dict(REASON_CODE, MBIST=mbist_model.REASON_MBIST,
+                       REP_LOAD=mbist_model.REASON_REP_LOAD)
 
 
 # =============================================================================
@@ -247,7 +261,7 @@ def expected_words(reading, K, checkpoints, final):
         "K":          K,
         "final":      final,
         "verdict":    1 if reading.verdict == "pass" else 0,
-        "reason":     REASON_CODE[reading.reason],
+        "reason":     ALL_REASON_CODE[reading.reason],
         "first_fail": 0 if reading.first_fail is None else valid | reading.first_fail,
         "ckpt_count": reading.ckpt_count,
         "pat_done":   reading.pat_done,
@@ -532,6 +546,137 @@ def write_infield(path, case, cfg, result, spec, content, codewords, taps, cut):
 
 
 # =============================================================================
+# Memory BIST
+# =============================================================================
+
+LBIST_WORDS = ["first_fail", "ckpt_count", "pat_done", "misr"]
+
+
+def run_mbist(mb_case, reading, image, base, cfg):
+    """Runs the MBIST model and folds its outcome into the reading."""
+    num_mems = len(mb_case.shapes)
+    if reading.reason in ("DESC_DED", "DESC_INVALID"):
+        reading.notes.append("MBIST phase not reached")
+        return None
+    if reading.mb_words != mb_case.cfg.to_words():
+        raise SystemExit("error: the MBIST descriptor decodes to another "
+                         "configuration than the case describes")
+
+    # -------------------------------------------------------------------------
+    # Repair records, read at power-up and at a reload from fuses
+    # -------------------------------------------------------------------------
+    records = otp_image.read_records(image, base, num_mems)
+    fuse_ded = {k for k, (_, words) in enumerate(records)
+                if any(s == "ded" for _, s in words)}
+    record_secs = [a for _, words in records for a, s in words if s == "sec"]
+    record_deds = [a for _, words in records for a, s in words if s == "ded"]
+    for k, (data, _) in enumerate(records):
+        if k not in fuse_ded and data != mb_case.fuses[k]:
+            raise SystemExit(f"error: repair record {k} decodes to {data:016x}")
+
+    lbist = (cfg.pat_count, cfg.shift_len, cfg.divide, cfg.soft_shifts)
+    outcome = mbist_model.simulate(mb_case, lbist, fuse_ded)
+    outcome.record_secs = record_secs
+    content = mb_case.cfg.content
+    stream_secs = reading.sec_count - len([n for n in otp_image.descriptor_order(True)
+                                          if otp_image.read_word(image, base, n)[1] == "sec"])
+    reloads = outcome.phase and mb_case.cfg.source == mbist_model.REP_FUSES
+
+    # -------------------------------------------------------------------------
+    # Verdict and run registers
+    # -------------------------------------------------------------------------
+    if outcome.refused or content == mbist_model.CONTENT_MBIST:
+        # the sequencer never runs; the run registers stay cleared
+        reading.first_fail = None
+        reading.ckpt_count = reading.pat_done = reading.misr = 0
+        reading.ckpt_buf = {}
+        reading.unchecked = [u for u in reading.unchecked if u not in LBIST_WORDS + ["verdict", "reason"]]
+        reading.unchecked.append("ckpt_buf")
+        if stream_secs:
+            # whether the streams are fetched ahead is left open
+            reading.unchecked += ["sec_count", "sec_addr"]
+        reading.verdict, reading.reason = outcome.verdict, outcome.reason
+    elif outcome.reason != "NONE":
+        if reading.reason == "STREAM_DED":
+            reading.unchecked.append("reason")
+        reading.verdict, reading.reason = "fail", outcome.reason
+    if outcome.refused:
+        reading.notes.append("run refused at the descriptor check")
+
+    # -------------------------------------------------------------------------
+    # Corrected and double-bit errors of the repair loads
+    # -------------------------------------------------------------------------
+    loads = 1 + int(reloads)
+    reading.sec_count += loads * len(record_secs)
+    if record_secs and reloads:
+        if stream_secs:
+            reading.unchecked.append("sec_addr")
+        reading.sec_addr = record_secs[-1]
+    elif record_secs and reading.sec_addr is None:
+        reading.sec_addr = record_secs[-1]
+    if len(record_secs) > 1:
+        # two reads in flight may return in either order
+        reading.unchecked.append("sec_addr")
+    if record_deds:
+        # the power-up load reads the records before any run
+        reading.ded_addr = record_deds[0]
+    reading.unchecked = sorted(set(reading.unchecked))
+    return outcome
+
+
+def write_mbist(out, name, mb_case, outcome, reading):
+    if outcome is None:
+        outcome = mbist_model.Outcome(verdict=reading.verdict, reason=reading.reason)
+        outcome.records = []
+    reason = ALL_REASON_CODE[reading.reason]
+    secs = len(getattr(outcome, "record_secs", []))
+    lines = mbist_model.write_result(out / "mb_result.txt", outcome, mb_case, reason, secs,
+                                     header=[f"mb_result.txt : {name}", "KEY VALUE"])
+    trace = out / "mb_trace.hex"
+    if outcome.phase:
+        mbist_model.write_trace(trace, outcome,
+                                header=[f"mb_trace.hex : {name}",
+                                        "SLOT BUS BUS_CARE ADDR EN EN_CARE FAIL"])
+    elif trace.exists():
+        trace.unlink()
+    mbist_model.write_faults(out / "mb_faults.hex", mb_case)
+    return {
+        "config_words": [f"{w:08x}" for w in mb_case.cfg.to_words()],
+        "result":       {key: value for key, value in lines.items()},
+        "status":       [mbist_model.STATUS_NAMES[s] for s in outcome.status],
+        "records":      [f"{r:016x}" for r in outcome.records],
+        "first":        outcome.first.__dict__ if outcome.first else None,
+        "collar_fail":  outcome.collar_fail,
+        "searched":     outcome.searched,
+        "notes":        outcome.notes,
+    }
+
+
+def check_mbist_intent(case, outcome):
+    intent = (case["mbist"] or {}).get("expect", {}) or {}
+    problems = []
+    if outcome is None:
+        if intent:
+            problems.append("the MBIST phase is not reached")
+    else:
+        if "status" in intent:
+            want = [mbist_model.STATUS_NAMES.index(s.upper()) if isinstance(s, str) else s
+                    for s in intent["status"]]
+            if want != outcome.status:
+                names = [mbist_model.STATUS_NAMES[s] for s in outcome.status]
+                problems.append(f"status {names}, case says {intent['status']}")
+        for key in ("collar_fail", "merge_set", "refused"):
+            if key in intent and intent[key] != getattr(outcome, key):
+                problems.append(f"{key} {getattr(outcome, key)!r}, case says {intent[key]!r}")
+        if "first_mem" in intent:
+            got = outcome.first.mem if outcome.first else None
+            if got != intent["first_mem"]:
+                problems.append(f"first failing memory {got}, case says {intent['first_mem']}")
+    if problems:
+        raise SystemExit("error: " + "; ".join(problems))
+
+
+# =============================================================================
 # Main flow
 # =============================================================================
 
@@ -597,11 +742,27 @@ def run_case(case, args, taps=None, cut=None, log=print):
         }
         cycles["slack"] = RUN_WDOG_RST - cycles["sequencer"] - max(cfg.part_rst_cycles, 1)
 
+    mb_case = None
+    below = {}
+    if case.get("mbist") is not None:
+        if cfg is None:
+            raise SystemExit("error: an MBIST case needs a programmed image")
+        mb_case = mbist_model.MbCase.from_yaml(case["mbist"])
+        below = {offset: otp_image.encode(word)
+                 for offset, word in mb_case.otp_words().items()}
+
     for item in case.get("errors", []) or []:
         offset = otp_image.word_offset(item["word"], cfg or Config())
-        otp_image.inject(codewords, offset, [to_int(b) for b in item["bits"]])
+        bits = [to_int(b) for b in item["bits"]]
+        if offset < 0:
+            if offset not in below:
+                raise ValueError(f"word {item['word']} is not in the image")
+            otp_image.inject(below, offset, bits)
+        else:
+            otp_image.inject(codewords, offset, bits)
 
     image = {(base + n) & 0xFFFF: cw for n, cw in enumerate(codewords)}
+    image.update({(base + n) & 0xFFFF: cw for n, cw in below.items()})
 
     def signatures(dcfg, dseed, dreseeds, dmasks):
         same = (dcfg.to_words() == cfg.to_words() and dseed == seed
@@ -613,18 +774,24 @@ def run_case(case, args, taps=None, cut=None, log=print):
             return checkpoints, final
         return result.checkpoints, result.final
 
-    reading = otp_image.evaluate(image, base, signatures)
-    if not case.get("signatures", True) and reading.verdict == "pass":
+    reading = otp_image.evaluate(image, base, signatures, mbist=mb_case is not None)
+    lbist_runs = mb_case is None or mb_case.cfg.has_lbist
+    if lbist_runs and not case.get("signatures", True) and reading.verdict == "pass":
         raise SystemExit("error: a run without signatures cannot pass")
-    if not case.get("signatures", True) or (result is not None and not result.misr_known):
+    if lbist_runs and (not case.get("signatures", True)
+                       or (result is not None and not result.misr_known)):
         reading.unchecked += ["verdict", "reason", "first_fail", "misr",
                               "ckpt_buf", "final", "checkpoints"]
+    mb_outcome = None
+    if mb_case is not None:
+        mb_outcome = run_mbist(mb_case, reading, image, base, cfg)
 
     # -------------------------------------------------------------------------
     # Files
     # -------------------------------------------------------------------------
     otp_image.write_hex(out / "otp.hex", codewords, base,
-                        header=[f"otp.hex : {name}", "ADDR_HEX CODEWORD_HEX"])
+                        header=[f"otp.hex : {name}", "ADDR_HEX CODEWORD_HEX"],
+                        below=below)
     K = cfg.num_ckpts if cfg else 0
     sig_checkpoints = result.checkpoints if result else []
     sig_final = result.final if result else None
@@ -647,7 +814,7 @@ def run_case(case, args, taps=None, cut=None, log=print):
         "verdict":     reading.verdict,
         "pass":        reading.verdict == "pass",
         "reason":      reading.reason,
-        "reason_code": REASON_CODE[reading.reason],
+        "reason_code": ALL_REASON_CODE[reading.reason],
         "first_fail":  reading.first_fail,
         "ckpt_count":  reading.ckpt_count,
         "pat_done":    reading.pat_done,
@@ -694,9 +861,13 @@ def run_case(case, args, taps=None, cut=None, log=print):
         content = otp_image.ImageContent(cfg, seed, final_golden, goldens, reseeds, masks)
         expected["infield"] = write_infield(out / "infield.hex", case, cfg, result, spec,
                                             content, codewords, taps, cut)
+    if mb_case is not None:
+        expected["mbist"] = write_mbist(out, name, mb_case, mb_outcome, reading)
     (out / "expected.json").write_text(json.dumps(expected, indent=1) + "\n")
 
     check_intent(case, reading, cycles)
+    if mb_case is not None:
+        check_mbist_intent(case, mb_outcome)
     log(f"{name}: {reading.verdict} {reading.reason} K={K} "
         f"sec={reading.sec_count} ded={reading.ded_addr} -> {out}")
     return expected, result

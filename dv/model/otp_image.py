@@ -12,6 +12,8 @@ codeword (10 digits), data in bits 31:0 and check bits in bits 38:32. Lines
 starting with '#' are comments. Addresses that the file does not list read
 as the all-zero codeword, which is also what an unprogrammed OTP returns.
 The image starts at base address 0x0100 unless the case sets otp_base.
+A case with MBIST content adds the seven MBIST descriptor words at base - 64
+and the repair records at base - 32, two words a memory, modulo 2^16.
 """
 
 from dataclasses import dataclass, field
@@ -28,6 +30,11 @@ OFS_SEED   = 16
 OFS_FINAL  = 18
 OFS_STREAM = 20
 DESC_END   = 17   # words 0 to 17 end the run at once on an error
+
+# MBIST descriptor and repair records, below the image base
+MB_DESC_OFS   = -64
+MB_DESC_WORDS = 7
+REP_REC_OFS   = -32
 
 # =============================================================================
 # Hsiao (39, 32)
@@ -112,6 +119,14 @@ def word_offset(name, cfg):
              "final_lo": 18, "final_hi": 19}
     if text in fixed:
         return fixed[text]
+    if text.startswith("mb_desc"):
+        n = int(text[7:])
+        if not 0 <= n < MB_DESC_WORDS:
+            raise ValueError(f"no MBIST descriptor word {n}")
+        return MB_DESC_OFS + n
+    if text.startswith("rep") and not text.startswith("reseed"):
+        head, _, part = text.partition("_")
+        return REP_REC_OFS + 2 * int(head[3:]) + {"lo": 0, "hi": 1}[part]
     reseed_base, mask_base, _ = stream_offsets(cfg)
     if text.startswith("desc"):
         n = int(text[4:])
@@ -147,10 +162,13 @@ def inject(codewords, offset, bits):
         codewords[offset] ^= 1 << bit
 
 
-def write_hex(path, codewords, base=DEFAULT_BASE, header=()):
+def write_hex(path, codewords, base=DEFAULT_BASE, header=(), below=None):
+    """below maps negative offsets (MBIST words) to their codewords."""
     with open(path, "w") as f:
         for line in header:
             f.write(f"# {line}\n")
+        for offset, codeword in sorted((below or {}).items()):
+            f.write(f"{(base + offset) & 0xFFFF:04x} {codeword & CW_MASK:010x}\n")
         for offset, codeword in enumerate(codewords):
             f.write(f"{(base + offset) & 0xFFFF:04x} {codeword & CW_MASK:010x}\n")
 
@@ -194,10 +212,22 @@ class Reading:
     masks:       list = field(default_factory=list)
     unchecked:   list = field(default_factory=list)
     notes:       list = field(default_factory=list)
+    mb_words:    list = field(default_factory=list)
 
 
 def read_word(image, base, offset):
     return decode(image.get((base + offset) & 0xFFFF, 0))
+
+
+def read_records(image, base, count):
+    """Repair records as a load reads them: (data, [(address, status)])."""
+    records = []
+    for k in range(count):
+        halves = [read_word(image, base, REP_REC_OFS + 2 * k + n) for n in range(2)]
+        addresses = [word_address(base, REP_REC_OFS + 2 * k + n) for n in range(2)]
+        data = halves[0][0] | (halves[1][0] << 32)
+        records.append((data, [(a, s) for a, (_, s) in zip(addresses, halves)]))
+    return records
 
 
 def read_descriptor(image, base):
@@ -205,17 +235,35 @@ def read_descriptor(image, base):
     return [read_word(image, base, n) for n in range(DESC_END + 1)]
 
 
-def evaluate(image, base, signatures=None):
+def word_address(base, offset):
+    """Address of an image word; words below the base wrap modulo 2^16."""
+    return base + offset if offset >= 0 else (base + offset) & 0xFFFF
+
+
+def descriptor_order(mbist):
+    """Offsets of the descriptor reads in fetch order."""
+    order = list(range(16))
+    if mbist:
+        order += [MB_DESC_OFS + n for n in range(MB_DESC_WORDS)]
+    return order + [OFS_SEED, OFS_SEED + 1]
+
+
+def evaluate(image, base, signatures=None, mbist=False):
     """Expected outcome of an OTP run on this image.
 
     signatures(cfg, seed, reseeds, masks) returns (checkpoints, final) for
     the decoded run; it is called only when the run reaches the sequencer.
+    With mbist set, the seven MBIST descriptor words are read after
+    descriptor word 15 and their data is returned in Reading.mb_words.
     """
     out = Reading()
-    desc = read_descriptor(image, base)
-    errors = [(n, status) for n, (_, status) in enumerate(desc) if status != "ok"]
+    order = descriptor_order(mbist)
+    desc = {n: read_word(image, base, n) for n in order}
+    errors = [(n, desc[n][1]) for n in order if desc[n][1] != "ok"]
     first_ded = next((n for n, s in errors if s == "ded"), None)
-    words = [data for data, _ in desc]
+    words = [desc[n][0] for n in range(DESC_END + 1)]
+    if mbist:
+        out.mb_words = [desc[MB_DESC_OFS + n][0] for n in range(MB_DESC_WORDS)]
 
     # -------------------------------------------------------------------------
     # Descriptor and initial seed
@@ -227,13 +275,14 @@ def evaluate(image, base, signatures=None):
     desc_ded = first_ded is not None
     if desc_ded or not valid:
         out.reason = "DESC_DED" if desc_ded else "DESC_INVALID"
-        out.ded_addr = None if first_ded is None else base + first_ded
+        out.ded_addr = None if first_ded is None else word_address(base, first_ded)
         # words after a double-bit error may or may not be read
-        limit = first_ded if first_ded is not None else DESC_END
+        limit = order.index(first_ded) if first_ded is not None else len(order) - 1
         secs = [n for n, s in errors if s == "sec"]
-        out.sec_count = len([n for n in secs if n <= limit])
-        out.sec_addr = base + max(n for n in secs if n <= limit) if out.sec_count else None
-        if any(n > limit for n in secs):
+        read = [n for n in secs if order.index(n) <= limit]
+        out.sec_count = len(read)
+        out.sec_addr = word_address(base, read[-1]) if read else None
+        if len(read) < len(secs):
             out.unchecked += ["sec_count", "sec_addr"]
         out.unchecked.append("ckpt_buf")
         out.notes.append("run ends before the token request")
@@ -265,7 +314,7 @@ def evaluate(image, base, signatures=None):
     secs = [n for n, s in errors + stream_errors if s == "sec"]
     out.sec_count = len(secs)
     if secs:
-        out.sec_addr = base + secs[-1]
+        out.sec_addr = word_address(base, secs[-1])
         stream_secs = [n for n in secs if n > DESC_END]
         if len(stream_secs) > 1:
             # the streams share the port in an order the reader chooses
