@@ -122,7 +122,7 @@ $(TB_OUT):
 # ============================================================================
 # The cases follow the model and the tap table as well as the case file
 TB_MODEL_SRCS := $(MODEL_RUN) $(addprefix dv/model/,nsn_model.py cube_solver.py otp_image.py \
-                   cut_sim.py nsn_taps.json)
+                   cut_sim.py nsn_taps.json mbist_model.py mbist_search.py)
 
 $(TB_OUT)/%/expected.hex: dv/tests/cases/%.yaml $(TB_MODEL_SRCS) $(FIXTURE_OUT)/cut_scan.v
 	mkdir -p $(TB_OUT)/$*
