@@ -1867,6 +1867,14 @@ by W1C. READ_DONE is set when a readout ends and clears when the next
 chain operation starts. The repair window addresses of memories at or
 above NUM_MEMS are unmapped.
 
+STATUS.BUSY is set during a run as o_busy is, and also while a repair
+load outside a run or a readout holds the chain, so that starts,
+configuration writes and commands are refused then. o_busy shows runs
+alone, so it is never high together with o_done, and a readout after a
+run leaves o_done and the rails as they are. A start event of
+i_sm_start, i_pwr_good or the TAP that arrives while STATUS.BUSY is set
+for a load or readout is kept and taken when the chain is free.
+
 Two verdict reasons are added to section 8.3: 14 MBIST (a memory with
 status 4 or 5, or a marked-read check failed) and 15 REP_LOAD (the repair
 was loaded outside a test). STATUS.STATE widens to bits 11:8, with state 8

@@ -113,6 +113,7 @@ module nsn_kon
     input logic i_loaded,
     output logic o_read_start,
     input logic i_chain_busy,
+    output logic o_run_busy,  // a run alone, for the pin
     // AW channel
     input logic [AXI_ID_W-1:0] i_part_awid,
     input logic [AXI_ADDR_W-1:0] i_part_awaddr,
@@ -1241,6 +1242,7 @@ module nsn_kon
   assign o_pass_rail     = pass_rail_r;
   assign o_fail_rail     = fail_rail_r;
   assign o_busy          = busy_r || (state_r == KON_LOAD) || chain_hold;
+  assign o_run_busy      = busy_r;
   assign o_reason        = reason_r;
   assign o_state         = state_r;
   assign o_source        = source_r;

@@ -319,6 +319,7 @@ module nsn_top
   logic       [     MISR_W-1:0] buf_rdata;
 
   logic                         test_mode;
+  logic                         busy;
   logic                         in_system;
   reason_e                      reason;
   logic       [            3:0] kon_state;
@@ -490,7 +491,7 @@ module nsn_top
       .o_tap_start     (tap_start),
       .o_tap_abort     (tap_abort),
       .o_irq           (o_irq),
-      .i_busy          (o_busy),
+      .i_busy          (busy),
       .i_done          (o_done),
       .i_pass          (o_pass_rail),
       .i_reason        (reason),
@@ -595,7 +596,8 @@ module nsn_top
       .o_done          (o_done),
       .o_pass_rail     (o_pass_rail),
       .o_fail_rail     (o_fail_rail),
-      .o_busy          (o_busy),
+      .o_busy          (busy),
+      .o_run_busy      (o_busy),
       .o_reason        (reason),
       .o_state         (kon_state),
       .o_source        (source),
