@@ -378,3 +378,88 @@ or run that covers it.
        at save edge 32 of 32), ``if_abort_phases``; ``unit-tb_nsn_sav``
        (clear at slice start), ``unit-tb_nsn_kon``; proof ``kon_bound``
        (slice decided or skipped within its bound).
+
+5 Review of the Memory BIST and Repair Change
+=============================================
+
+Memory BIST and repair were reviewed with the requirements and the whole
+plan before their design work. The findings below are fixed in the
+specification (section 15), and each names the test or run that covers
+it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-23
+     - A repair changed under live traffic. After a passing key-on run,
+       i_rep_rst_n alone cleared a fused IO repair of a running memory, so
+       every word written through the IO shift read back shifted while the
+       rails still showed pass. A load command between runs remapped every
+       collar at once and could meet the power-up loader on the chain.
+     - high
+     - A repair register changes only while the partition is held in
+       reset. A fall of the loaded flag while the partition runs makes the
+       key-on manager fence and drain, reset the partition, drop the rails
+       to fail with reason REP_LOAD, end an in-field session with fail,
+       reload and release. A load command is a short run, and only the
+       key-on manager's sequence drives the chain's shift and update.
+     - Top-level ``mb_rep_rst_traffic``, ``mb_load_cmd``;
+       ``unit-tb_nsn_kon_mb`` (every load case, the lost repair in a
+       session), ``unit-tb_nsn_mcol`` (a partial shift changes nothing).
+   * - DR-24
+     - Sixteen 16,384-word memories in four groups need about 7.5 ms of
+       MBIST. A descriptor that raised the run watchdog let the arbiter
+       withdraw the grant in mid-pattern, and the sixth instance's start
+       watchdog expired at ignition with no fault present.
+     - high
+     - RUN_WDOG stays capped at RUN_WDOG_RST. At the descriptor check the
+       run length is computed with a sequential multiply, and a run with
+       MBIST content longer than RUN_WDOG is refused before the token is
+       requested.
+     - Top-level ``mb_too_long`` (no token request, MB_RUN_LEN equal to
+       the formula); ``unit-tb_nsn_mbist`` (lengths at and around the
+       limit, saturation), ``unit-tb_nsn_kon_mb`` (refusal before the
+       token).
+   * - DR-25
+     - Requirement 2 loosened. The key-on run with its LBIST content plus
+       one MBIST pass took about 23.4 ms against 23 ms, and the closing w0
+       element was left out of the pass count.
+     - high
+     - The run content is a record field (LBIST, MBIST, or MBIST then
+       LBIST). The key-on run of requirement 2 keeps its LBIST content and
+       its time. The MBIST phase time is a stated formula, with the
+       closing w0 in the reset table (11 operations).
+     - ``make runtime`` (key-on LBIST run time, MBIST phase time against
+       the formula); top-level ``mb_clean_lbist``, ``mb_clean_mbist``,
+       ``mb_clean_mblb``; model self-test of the section 15.7 example.
+   * - DR-26
+     - Collar flops stitched into the chains. Memories never written put X
+       into the MISR through the collar's read and compare flops, and in a
+       slice a scanned 1 in the collar's enable flop turned BIST steering
+       on in test mode, so the memory was written at random addresses.
+     - high
+     - Every collar flop is non-scan and holds in test mode. Test mode
+       forces the chip enables low and BIST steering off through gates,
+       never through a collar flop.
+     - Top-level ``mb_xrun`` (four-state, memories never written),
+       ``mb_if_ce_watch`` (no chip enable during in-field slices),
+       ``mb_ce_watch``; ``unit-tb_nsn_mcol`` (freeze); the fixture's
+       stitching leaves the collar out of the chains.
+   * - DR-27
+     - A stuck enable, fail or compare line of one collar read as a
+       passing memory on every key-on, and LBIST could not see it because
+       read data is bounded.
+     - medium
+     - In every pass each collar gets one marked read with inverted
+       expected data, ignored by the analyzer. Every collar's fail bit
+       must be high exactly in its own marker slot, else the run fails
+       with reason MBIST and the collar's index.
+     - Top-level ``mb_stuck_fail``, ``mb_stuck_en``;
+       ``unit-tb_nsn_mbist`` (fail line stuck at 0 and 1, held one cycle
+       too long).
