@@ -1665,10 +1665,12 @@ A run with MBIST content has at most two passes:
 
 1. Test pass over every enabled memory. Each collar's analyzer takes every
    failing word as it comes.
-2. When soft repair is enabled and some memory failed, one merge strobe
-   goes to every failing memory whose analyzer has a solution, and a verify
-   pass repeats the table over those memories alone. A memory that fails
-   its verify pass is unrepairable.
+2. When soft repair is enabled and some failing memory's analyzer has a
+   solution, one merge cycle follows the test pass's last answer, with
+   o_mb_merge high and o_mb_en set for exactly those memories, and a
+   verify pass repeats the table over them alone. A memory that fails its
+   verify pass is unrepairable. Without such a memory there is no merge
+   cycle and no verify pass.
 
 The length of a pass over memory set S, in cycles, is
 
@@ -1700,7 +1702,8 @@ Codes 4 and 5 fail the run with reason MBIST. Code 3 passes and sets the
 sticky MB_STATUS.SOFT_SEEN. The first failing operation of the run (memory
 with the lowest index in its slot, pass, background, element, operation
 index within the element and linear address) is kept in MB_FIRST_FAIL and
-MB_FIRST_ADDR. Marked reads and queries never count as failing operations.
+MB_FIRST_ADDR, with the background as its code. When several marked-read
+checks fail, COLLAR_IDX names the first in slot order. Marked reads and queries never count as failing operations.
 
 15.8 Analyzer
 -------------
@@ -1753,8 +1756,9 @@ At the descriptor check of a run whose content includes MBIST, the block
 computes the run length below with a sequential multiply, stores it in
 MB_RUN_LEN and ends the run with fail and reason DESC_INVALID, before the
 token is requested, when it exceeds RUN_WDOG (MB_STATUS.TOO_LONG set).
-A table with a march element but no write element is refused the same
-way. Runs with LBIST content alone are not checked, so images and
+A table with no write operation, one of pauses alone or an empty one
+included, is refused the same way, because its marked reads would find
+unknown data. Runs with LBIST content alone are not checked, so images and
 watchdog settings of earlier releases behave as before.
 
 ``R = [(P + 1) x (L + 8) x N + 8 x soft_shifts + 1,024] + 2 x T(all enabled) + 1 + 96 x NUM_MEMS + 64``

@@ -89,7 +89,6 @@ module nsn_mbist_len
   logic     [       GROUP_W-1:0] group_r;
   logic     [         OPS_W-1:0] ops_r;
   logic     [   PAUSE_SUM_W-1:0] pause_r;
-  logic                          march_r;
   logic                          write_r;
   logic     [        TERM_W-1:0] term_r;
   logic     [      BG_CNT_W-1:0] adds_r;
@@ -222,7 +221,7 @@ module nsn_mbist_len
           done_r     <= 1'b1;
           run_len_r  <= length_r;
           too_long_r <= (length_r > i_run_wdog);
-          refused_r  <= (length_r > i_run_wdog) || (march_r && !write_r);
+          refused_r  <= (length_r > i_run_wdog) || !write_r;
         end
 
         default: state_r <= LN_IDLE;
@@ -246,7 +245,6 @@ module nsn_mbist_len
         group_r <= '0;
         ops_r   <= '0;
         pause_r <= '0;
-        march_r <= 1'b0;
         write_r <= 1'b0;
         total_r <= TOTAL_W'(PASS_FIXED);
       end
@@ -255,7 +253,6 @@ module nsn_mbist_len
         elem_r <= elem_r + 1'b1;
         if (elem_march) begin
           ops_r   <= ops_r + OPS_W'(elem.count) + 1'b1;
-          march_r <= 1'b1;
           write_r <= write_r || elem_write;
         end
         if (elem_pause) begin
