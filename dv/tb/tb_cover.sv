@@ -39,6 +39,22 @@ module tb_cover
     input logic                   i_pwr_req,
     input logic                   i_pwr_gnt,
     input logic                   i_if_toggle,
+    input logic                   i_busy,
+    input logic                   i_mb_valid,
+    input logic                   i_mb_mark,
+    input logic                   i_mb_query,
+    input logic                   i_mb_clear,
+    input logic                   i_mb_merge,
+    input logic                   i_mb_row_fast,
+    input logic [            1:0] i_mb_bg,
+    input logic [           15:0] i_mb_addr,
+    input logic [            3:0] i_mb_en,
+    input logic                   i_rep_update,
+    input logic                   i_otp_req,
+    input logic                   i_otp_gnt,
+    input logic [           15:0] i_otp_addr,
+    input logic [           15:0] i_otp_base,
+    input logic [            3:0] i_mb_fault_kinds,
 
     // Nets inside the block, listed in the bind statement below
     input cfg_t                   i_cfg,
@@ -197,6 +213,75 @@ module tb_cover
     }
   endgroup
 
+  covergroup cg_mb_mem_status with function sample (int unsigned mem, logic [2:0] status);
+    cp_mem: coverpoint mem {bins m[] = {[0 : 3]};}
+    cp_status: coverpoint status {
+      bins not_tested = {3'd0};
+      bins pass = {3'd1};
+      bins pass_fuse = {3'd2};
+      bins pass_soft = {3'd3};
+      bins fail_repairable = {3'd4};
+      bins unrepairable = {3'd5};
+    }
+  endgroup
+
+  covergroup cg_mb_fault with function sample (int unsigned kind);
+    cp_kind: coverpoint kind {
+      bins stuck_at = {0};
+      bins transition = {1};
+      bins coupling = {2};
+      bins decoder = {3};
+    }
+  endgroup
+
+  covergroup cg_mb_element with function sample (int unsigned kind);
+    cp_kind: coverpoint kind {
+      bins march_up = {1};
+      bins march_down = {2};
+      bins pause = {3};
+    }
+  endgroup
+
+  covergroup cg_mb_op with function sample (logic [1:0] bg, logic row_fast);
+    cp_bg: coverpoint bg {
+      bins solid = {2'd0};
+      bins checkerboard = {2'd1};
+      bins row_stripe = {2'd2};
+      bins column_stripe = {2'd3};
+    }
+    cp_order: coverpoint row_fast {
+      bins column_fast = {1'b0};
+      bins row_fast = {1'b1};
+    }
+  endgroup
+
+  covergroup cg_mb_pass with function sample (int unsigned pass_index, int unsigned groups);
+    cp_pass: coverpoint pass_index {
+      bins test_pass = {1};
+      bins verify_pass = {2};
+    }
+    cp_groups: coverpoint groups {bins g[] = {[1 : 4]};}
+  endgroup
+
+  covergroup cg_mb_run with function sample (int unsigned content, int unsigned source);
+    cp_content: coverpoint content {
+      bins lbist = {0};
+      bins mbist = {1};
+      bins mbist_lbist = {2};
+    }
+    cp_source: coverpoint source {
+      bins off = {0};
+      bins fuses = {1};
+      bins current = {2};
+    }
+  endgroup
+
+  cg_mb_mem_status  mb_mem_status_cov = new;
+  cg_mb_fault       mb_fault_cov = new;
+  cg_mb_element     mb_element_cov = new;
+  cg_mb_op          mb_op_cov = new;
+  cg_mb_pass        mb_pass_cov = new;
+  cg_mb_run         mb_run_cov = new;
   cg_divide_budget  divide_budget_cov = new;
   cg_pulse_mode     pulse_mode_cov = new;
   cg_abort_phase    abort_phase_cov = new;
@@ -247,6 +332,103 @@ module tb_cover
     end
     done_q      <= i_done;
     test_mode_q <= i_test_mode;
+  end
+
+  // ==========================================================================
+  // Memory BIST at the bus
+  // ==========================================================================
+  // Element kinds follow from the addresses of successive operations and
+  // from idle stretches with the enables high. Content and repair source
+  // follow from what a run did: a clear strobe, test mode, and repair
+  // updates with or without OTP reads of the repair area before the phase.
+  localparam int unsigned MB_PAUSE_MIN = 256;
+
+  logic [15:0] mb_last_addr = '0;
+  bit          mb_last_valid = 1'b0;
+  int unsigned mb_idle = 0;
+  int unsigned mb_pass_index = 0;
+  int unsigned mb_groups = 0;
+  logic [ 3:0] mb_group_en = '0;
+  bit          mb_run_clear = 1'b0;
+  bit          mb_run_test = 1'b0;
+  bit          mb_run_update = 1'b0;
+  bit          mb_run_reads = 1'b0;
+  int unsigned mb_run_source = 3;
+  logic        mb_busy_q = 1'b0;
+  logic        mb_done_q = 1'b0;
+
+  function automatic bit mb_rep_area(input logic [15:0] addr);
+    logic [15:0] offset;
+    offset = addr - i_otp_base + 16'd32;
+    return offset < 16'd8;
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      // operations
+      if (i_mb_valid && !i_mb_mark && i_mb_en != '0) begin
+        mb_op_cov.sample(i_mb_bg, i_mb_row_fast);
+        if (mb_last_valid && i_mb_addr == mb_last_addr + 16'd1) mb_element_cov.sample(1);
+        if (mb_last_valid && i_mb_addr + 16'd1 == mb_last_addr) mb_element_cov.sample(2);
+        if (i_mb_en != mb_group_en) begin
+          mb_groups++;
+          mb_group_en = i_mb_en;
+        end
+        mb_last_addr  = i_mb_addr;
+        mb_last_valid = 1'b1;
+      end
+      if (!i_mb_valid && !i_mb_query && !i_mb_clear && !i_mb_merge && i_mb_en != '0) begin
+        mb_idle++;
+        if (mb_idle == MB_PAUSE_MIN) mb_element_cov.sample(3);
+      end else begin
+        mb_idle = 0;
+      end
+
+      // passes
+      if (i_mb_clear && i_mb_en != '0) begin
+        if (!mb_run_clear) begin
+          mb_run_source = mb_run_update ? (mb_run_reads ? 1 : 0) : 2;
+          for (int k = 0; k < 4; k++) begin
+            if (i_mb_fault_kinds[k]) mb_fault_cov.sample(k);
+          end
+        end
+        mb_pass_index++;
+        mb_groups     = 0;
+        mb_group_en   = '0;
+        mb_last_valid = 1'b0;
+        mb_run_clear  = 1'b1;
+      end
+      if (i_mb_query && i_mb_en != '0 && mb_groups != 0) begin
+        mb_pass_cov.sample(mb_pass_index, mb_groups);
+        mb_groups = 0;
+      end
+
+      // runs
+      if (i_busy && !mb_busy_q) begin
+        mb_pass_index = 0;
+        mb_run_clear  = 1'b0;
+        mb_run_test   = 1'b0;
+        mb_run_update = 1'b0;
+        mb_run_reads  = 1'b0;
+        mb_run_source = 3;
+      end
+      if (i_busy && !mb_run_clear) begin
+        mb_run_update = mb_run_update || i_rep_update;
+        mb_run_reads  = mb_run_reads || (i_otp_req && i_otp_gnt && mb_rep_area(i_otp_addr));
+      end
+      mb_run_test = mb_run_test || i_test_mode;
+      if (i_done && !mb_done_q && mb_busy_q) begin
+        if (mb_run_clear) mb_run_cov.sample(mb_run_test ? 2 : 1, mb_run_source);
+        else if (mb_run_test) mb_run_cov.sample(0, 3);
+      end
+
+      // memory status
+      if (i_psel && i_penable && i_pready && !i_pwrite && i_paddr == 12'h224) begin
+        for (int k = 0; k < 4; k++) mb_mem_status_cov.sample(k, i_prdata[4*k+:3]);
+      end
+    end
+    mb_busy_q = i_busy;
+    mb_done_q = i_done;
   end
 
   // ==========================================================================
@@ -639,6 +821,22 @@ bind tb_top tb_cover u_cover (
     .i_pwr_req    (pwr_req),
     .i_pwr_gnt    (pwr_gnt),
     .i_if_toggle  (if_toggle),
+    .i_busy       (busy),
+    .i_mb_valid   (mb_valid),
+    .i_mb_mark    (mb_mark),
+    .i_mb_query   (mb_query),
+    .i_mb_clear   (mb_clear),
+    .i_mb_merge   (mb_merge),
+    .i_mb_row_fast(mb_row_fast),
+    .i_mb_bg      (mb_bg),
+    .i_mb_addr    (mb_addr),
+    .i_mb_en      (mb_en),
+    .i_rep_update (rep_update),
+    .i_otp_req    (otp_req),
+    .i_otp_gnt    (otp_gnt),
+    .i_otp_addr   (otp_addr),
+    .i_otp_base   (otp_base),
+    .i_mb_fault_kinds(mb_fault_kinds),
     .i_cfg        (u_dut.cfg),
     .i_run_start  (u_dut.run_start),
     .i_source     (u_dut.source),

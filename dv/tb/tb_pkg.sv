@@ -257,4 +257,59 @@ package tb_pkg;
     return longint'(backgrounds) * (longint'(depth) * ops + 256 * longint'(pause_units)) + memories + 2;
   endfunction
 
+  // Length of a pass over the memory set, from the MB_CFG words
+  function automatic longint unsigned mb_pass_len(input logic [31:0] cfg[7],
+                                                  input logic [15:0] mem_set);
+    longint unsigned total;
+    int unsigned     backgrounds;
+    total       = 1 + 2 + MBIST_LAT;
+    backgrounds = $countones(cfg[0][11:8]);
+    for (int unsigned g = 0; g < 4; g++) begin
+      int unsigned aw;
+      int unsigned members;
+      int unsigned ops;
+      int unsigned pause_units;
+      aw          = 0;
+      members     = 0;
+      ops         = 0;
+      pause_units = 0;
+      for (int unsigned k = 0; k < MB_NUM_MEMS; k++) begin
+        if (mem_set[k] && cfg[5][2*k+:2] == 2'(g)) begin
+          members++;
+          if ($clog2(MB_DEPTH[k]) > aw) aw = $clog2(MB_DEPTH[k]);
+        end
+      end
+      if (members == 0) continue;
+      for (int unsigned e = 0; e < 8; e++) begin
+        logic [15:0] element;
+        element = cfg[1+e/2][16*(e%2)+:16];
+        if (element[15:14] == 2'd1 || element[15:14] == 2'd2) ops += 32'(element[13:12]) + 1;
+        if (element[15:14] == 2'd3) pause_units += 32'(element[13:0]);
+      end
+      total += mb_group_len(1 << aw, ops, pause_units, backgrounds, members);
+    end
+    return total;
+  endfunction
+
+  // Run length of the descriptor check for MBIST content alone
+  function automatic longint unsigned mb_run_len_mbist(input logic [31:0] cfg[7]);
+    return 2 * mb_pass_len(cfg, cfg[6][15:0]) + 1 + 96 * MB_NUM_MEMS + 64;
+  endfunction
+
+  // Bits of a repair record that the collar keeps, and its parameter bits
+  function automatic logic [63:0] mb_rec_mask(input int unsigned k);
+    logic [63:0] mask;
+    mask = '0;
+    for (int unsigned r = 0; r < MB_SPARE_ROWS[k]; r++) mask[16*r+:16] = '1;
+    for (int unsigned c = 0; c < MB_SPARE_COLS[k]; c++) begin
+      mask[32+12*c+:8] = '1;
+      mask[32+12*c+11] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [63:0] mb_rec_params(input int unsigned k);
+    return (64'(MB_SPARE_ROWS[k]) << 58) | (64'(MB_SPARE_COLS[k]) << 60);
+  endfunction
+
 endpackage

@@ -15,6 +15,7 @@ logic [15:0] mb_exp_en_care [MB_TRACE_MAX];
 logic [15:0] mb_exp_fail    [MB_TRACE_MAX];
 int unsigned mb_slots = 0;
 logic [63:0] mb_result      [string];
+logic [3:0]  mb_fault_kinds = '0;
 string mb_required_keys[] = '{"VERDICT", "REASON", "PHASE", "NUM_MEMS", "STATUS", "STATUS_CARE", "EMIT"};
 
 task automatic mb_load_result(input string path);
@@ -38,17 +39,16 @@ endtask
 
 task automatic mb_load_trace(input string path);
   int          fd;
-  int          got;
+  string       line;
   logic [31:0] slot;
   logic [31:0] fields[6];
   fd = $fopen(path, "r");
   if (fd == 0) $fatal(1, "MBIST: cannot open %s", path);
   mb_slots = 0;
-  while (!$feof(fd)) begin
-    got = $fscanf(fd, "%h %h %h %h %h %h %h\n", slot, fields[0], fields[1], fields[2], fields[3],
-                  fields[4], fields[5]);
-    if (got <= 0) break;
-    if (got != 7 || slot != mb_slots || mb_slots >= MB_TRACE_MAX) begin
+  while ($fgets(line, fd)) begin
+    if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
+    if ($sscanf(line, "%h %h %h %h %h %h %h", slot, fields[0], fields[1], fields[2], fields[3],
+                fields[4], fields[5]) != 7 || slot != mb_slots || mb_slots >= MB_TRACE_MAX) begin
       $fatal(1, "MBIST: bad trace line %0d in %s", mb_slots, path);
     end
     mb_exp_bus[mb_slots]     = fields[0][9:0];
@@ -60,19 +60,23 @@ task automatic mb_load_trace(input string path);
     mb_slots++;
   end
   $fclose(fd);
+  if (mb_result.exists("SLOTS") && 64'(mb_slots) != mb_result["SLOTS"]) begin
+    $fatal(1, "MBIST: %0d trace lines in %s, SLOTS %0d", mb_slots, path, mb_result["SLOTS"]);
+  end
 endtask
 
 // Faults in the memory model's terms, one a line: MEM KIND PW P ARG1 ARG2 ARG3
 task automatic mb_load_faults(input string path);
   int          fd;
-  int          got;
+  string       line;
   logic [31:0] f[7];
   fd = $fopen(path, "r");
-  if (fd == 0) return;
-  while (!$feof(fd)) begin
-    got = $fscanf(fd, "%h %h %h %h %h %h %h\n", f[0], f[1], f[2], f[3], f[4], f[5], f[6]);
-    if (got <= 0) break;
-    if (got != 7) $fatal(1, "MBIST: bad fault line in %s", path);
+  if (fd == 0) $fatal(1, "MBIST: cannot open %s", path);
+  while ($fgets(line, fd)) begin
+    if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
+    if ($sscanf(line, "%h %h %h %h %h %h %h", f[0], f[1], f[2], f[3], f[4], f[5], f[6]) != 7) begin
+      $fatal(1, "MBIST: bad fault line in %s: %s", path, line);
+    end
     mb_add_fault(f[0], f[1], f[2], f[3], f[4], f[5], f[6]);
   end
   $fclose(fd);
@@ -90,6 +94,7 @@ endtask
 task automatic mb_add_fault(input int unsigned mem, input int unsigned kind, input int unsigned word,
                             input int unsigned io, input logic [31:0] arg1, input int unsigned arg2,
                             input logic [31:0] arg3);
+  if (kind < 4) mb_fault_kinds[kind] = 1'b1;
   unique case (mem)
     0: `MB_FAULT(u_cut.u_hist.u_ram)
     1: `MB_FAULT(g_mem[1].u_ram)
@@ -153,6 +158,81 @@ always @(posedge clk) begin
 end
 
 // ============================================================================
+// Bus and chain monitors
+// ============================================================================
+// Counts of clear and merge strobes, repair updates and OTP reads of the
+// repair area, each with the cycle of its last event
+int unsigned     mb_clears = 0;
+int unsigned     mb_merges = 0;
+int unsigned     mb_updates = 0;
+int unsigned     mb_rep_reads = 0;
+int unsigned     mb_part_rises = 0;
+longint unsigned mb_first_clear_cycle = 0;
+longint unsigned mb_last_update_cycle = 0;
+longint unsigned mb_last_rep_read_cycle = 0;
+longint unsigned mb_part_rise_cycle = 0;
+logic            mb_part_rst_n_q = 1'b0;
+
+// Bus quiet from a cycle on: no strobe from mb_quiet_from, no enable from
+// mb_en_off_from
+longint unsigned mb_quiet_from = '1;
+longint unsigned mb_en_off_from = '1;
+int unsigned     mb_quiet_errors = 0;
+
+function automatic bit mb_rep_area(input logic [15:0] addr);
+  logic [15:0] offset;
+  offset = addr - otp_base + 16'd32;
+  return offset < 16'(2 * NUM_MEMS);
+endfunction
+
+always @(posedge clk) begin
+  if (mb_clear === 1'b1) begin
+    if (mb_clears == 0) mb_first_clear_cycle = cycle;
+    mb_clears++;
+  end
+  if (mb_merge === 1'b1) mb_merges++;
+  if (rep_update === 1'b1) begin
+    mb_updates++;
+    mb_last_update_cycle = cycle;
+  end
+  if (otp_req === 1'b1 && otp_gnt === 1'b1 && mb_rep_area(otp_addr)) begin
+    mb_rep_reads++;
+    mb_last_rep_read_cycle = cycle;
+  end
+  if (part_rst_n === 1'b1 && mb_part_rst_n_q !== 1'b1) begin
+    mb_part_rises++;
+    mb_part_rise_cycle = cycle;
+  end
+  mb_part_rst_n_q = part_rst_n;
+
+  // A repair register changes only while the partition is held in reset
+  if (checks_on && (rep_update === 1'b1 || (mb_merge === 1'b1 && mb_en != '0)) && part_rst_n !== 1'b0) begin
+    tb_error("MBIST: repair update or merge while the partition is out of reset");
+  end
+
+  if (cycle >= mb_quiet_from && {mb_valid, mb_query, mb_clear, mb_merge} !== 4'b0000) begin
+    if (mb_quiet_errors < 4) fail($sformatf("bus strobe %b %0d cycles into the quiet window",
+                                            {mb_valid, mb_query, mb_clear, mb_merge}, cycle - mb_quiet_from));
+    mb_quiet_errors++;
+  end
+  if (cycle >= mb_en_off_from && mb_en !== '0) begin
+    if (mb_quiet_errors < 4) fail($sformatf("collar enables %b %0d cycles after the drain", mb_en,
+                                            cycle - mb_en_off_from));
+    mb_quiet_errors++;
+  end
+end
+
+task automatic mb_quiet(input longint unsigned from, input int unsigned drain);
+  mb_quiet_from  = from;
+  mb_en_off_from = from + drain;
+endtask
+
+task automatic mb_quiet_off();
+  mb_quiet_from  = '1;
+  mb_en_off_from = '1;
+endtask
+
+// ============================================================================
 // Register checks
 // ============================================================================
 task automatic mb_expect_reg(input string key, input logic [11:0] addr, input logic [31:0] mask);
@@ -165,16 +245,20 @@ task automatic mb_expect_reg(input string key, input logic [11:0] addr, input lo
   end
 endtask
 
-task automatic mb_check_verdict();
+task automatic mb_expect_verdict(input string what, input logic pass, input logic [3:0] reason);
   logic [31:0] status;
   u_apb.read_ok(REG_STATUS, status);
-  if (status[ST_PASS] !== mb_result["VERDICT"][0]) begin
-    fail($sformatf("verdict %b, model %0d", status[ST_PASS], mb_result["VERDICT"]));
+  if (status[ST_PASS] !== pass || status[ST_REASON_LSB+:4] !== reason) begin
+    fail($sformatf("%s: pass %b reason %0d, expected pass %b reason %0d", what, status[ST_PASS],
+                   status[ST_REASON_LSB+:4], pass, reason));
   end
-  if (status[ST_REASON_LSB+:4] !== mb_result["REASON"][3:0]) begin
-    fail($sformatf("reason %0d, model %0d", status[ST_REASON_LSB+:4], mb_result["REASON"]));
+  if ({pass_rail, fail_rail} !== (pass ? RAILS_PASS : RAILS_FAIL)) begin
+    fail($sformatf("%s: rails %b%b", what, pass_rail, fail_rail));
   end
-  if (pass_rail !== mb_result["VERDICT"][0]) fail("pass rail disagrees with the model's verdict");
+endtask
+
+task automatic mb_check_verdict();
+  mb_expect_verdict("model verdict", mb_result["VERDICT"][0], mb_result["REASON"][3:0]);
 endtask
 
 task automatic mb_check_registers();
@@ -187,30 +271,95 @@ task automatic mb_check_registers();
   mb_expect_reg("RUN_LEN", REG_MB_RUN_LEN, '1);
 endtask
 
-// Readout through the chain, then every window record against the model
-task automatic mb_check_readout();
+task automatic mb_read_cfg(output logic [31:0] cfg[7]);
+  for (int n = 0; n < 7; n++) u_apb.read_ok(REG_MB_CFG0 + 12'(4 * n), cfg[n]);
+endtask
+
+// Run length and phase time against the formulas of the specification
+task automatic mb_check_formulas();
+  logic            [31:0] cfg[7];
+  logic            [31:0] value;
+  longint unsigned        test_len;
+  longint unsigned        verify_len;
+  mb_read_cfg(cfg);
+  if (cfg[0][1:0] == CONTENT_MBIST) begin
+    u_apb.read_ok(REG_MB_RUN_LEN, value);
+    expect_eq("MB_RUN_LEN against the formula", 64'(value), mb_run_len_mbist(cfg));
+  end
+  if (!mb_result["PHASE"][0]) return;
+  test_len   = mb_pass_len(cfg, cfg[6][15:0]);
+  verify_len = 0;
+  if (mb_result.exists("MERGE_SET") && mb_result["MERGE_SET"] != 0) begin
+    verify_len = mb_pass_len(cfg, mb_result["MERGE_SET"][15:0]);
+  end
+  if (mb_result.exists("TEST_LEN")) expect_eq("model TEST_LEN against the formula", mb_result["TEST_LEN"], test_len);
+  if (mb_result.exists("VERIFY_LEN")) begin
+    expect_eq("model VERIFY_LEN against the formula", mb_result["VERIFY_LEN"], verify_len);
+  end
+  u_apb.read_ok(REG_MB_CYCLES, value);
+  expect_eq("MB_CYCLES against the formula", 64'(value), test_len + ((verify_len != 0) ? verify_len + 1 : 0));
+endtask
+
+// Readout through the chain into the window, then the window over APB
+task automatic mb_readout(output logic [63:0] records[NUM_MEMS]);
   logic        slverr;
   logic [31:0] value;
   logic [31:0] low;
   bit          ready;
   u_apb.write(REG_REP_CTRL, 32'h1 << REP_CTRL_READ, slverr);
-  if (slverr !== 1'b0) fail("REP_CTRL.READ refused after the run");
+  if (slverr !== 1'b0) fail("REP_CTRL.READ refused between runs");
   ready = 1'b0;
   for (int i = 0; i < 2000 && !ready; i++) begin
     u_apb.read_ok(REG_MB_STATUS, value);
     ready = value[MB_ST_READ_DONE] && !value[MB_ST_CHAIN_BUSY];
   end
-  if (!ready) begin
-    fail("readout did not end");
-    return;
-  end
+  if (!ready) fail("readout did not end");
   for (int k = 0; k < NUM_MEMS; k++) begin
-    string key = $sformatf("REC%0d", k);
     u_apb.read_ok(REG_REP_WIN + 12'(8 * k), low);
     u_apb.read_ok(REG_REP_WIN + 12'(8 * k + 4), value);
-    if (mb_result.exists(key) && {value, low} !== mb_result[key]) begin
-      fail($sformatf("repair record %0d reads 0x%016h, model 0x%016h", k, {value, low}, mb_result[key]));
+    records[k] = {value, low};
+  end
+endtask
+
+task automatic mb_check_readout();
+  logic [63:0] records[NUM_MEMS];
+  mb_readout(records);
+  for (int k = 0; k < NUM_MEMS; k++) begin
+    string key = $sformatf("REC%0d", k);
+    if (!mb_result.exists(key)) fail($sformatf("model result has no %s", key));
+    else if (records[k] !== mb_result[key]) begin
+      fail($sformatf("repair record %0d reads 0x%016h, model 0x%016h", k, records[k], mb_result[key]));
     end
+  end
+endtask
+
+// Fused record of memory k as the OTP image holds it
+function automatic logic [63:0] mb_fuse_record(input int k);
+  logic [15:0] addr;
+  addr = otp_base - 16'd32 + 16'(2 * k);
+  return {u_otp.mem[addr+16'd1][31:0], u_otp.mem[addr][31:0]};
+endfunction
+
+// Repair in use after a readout, entries and parameters only
+task automatic mb_expect_repair(input string what, input bit from_model);
+  logic [63:0] records[NUM_MEMS];
+  logic [63:0] expected;
+  mb_readout(records);
+  for (int k = 0; k < NUM_MEMS; k++) begin
+    expected = from_model ? mb_result[$sformatf("REC%0d", k)] : mb_fuse_record(k);
+    if ((records[k] & mb_rec_mask(k)) !== (expected & mb_rec_mask(k)) ||
+        records[k][61:58] !== mb_rec_params(k)[61:58]) begin
+      fail($sformatf("%s: repair record %0d reads 0x%016h, expected entries of 0x%016h", what, k,
+                     records[k], expected));
+    end
+  end
+endtask
+
+task automatic mb_expect_status_bit(input string what, input int unsigned index, input logic value);
+  logic [31:0] status;
+  u_apb.read_ok(REG_MB_STATUS, status);
+  if (status[index] !== value) begin
+    fail($sformatf("%s: MB_STATUS 0x%08h, bit %0d expected %b", what, status, index, value));
   end
 endtask
 
@@ -220,28 +369,55 @@ endtask
 string mb_case_dir;
 
 task automatic mb_load_case();
-  string path;
   if (!$value$plusargs("MB0=%s", mb_case_dir)) $fatal(1, "test %s needs +MB0=<case folder>", test_name);
   mb_load_result({mb_case_dir, "/mb_result.txt"});
-  mb_trace_on = mb_result["EMIT"][0];
+  mb_trace_on = mb_result["EMIT"][0] && mb_result["PHASE"][0];
+  mb_slots    = 0;
   if (mb_trace_on) mb_load_trace({mb_case_dir, "/mb_trace.hex"});
   mb_load_faults({mb_case_dir, "/mb_faults.hex"});
 endtask
 
-// One OTP run of the case, with the trace armed at the start
+// One OTP run of the case from APB, with the trace armed at the start
 task automatic mb_run_case(output longint unsigned done_cycle);
   longint unsigned start_cycle;
   int unsigned     done_before;
+  int unsigned     clears_before;
+  int unsigned     pwr_before;
+  int unsigned     test_before;
   done_before   = done_rises;
-  mb_armed = 1'b1;
-  mb_slot  = -1;
+  clears_before = mb_clears;
+  pwr_before    = pwr_req_rises;
+  test_before   = test_mode_rises;
+  stim_case     = (stim_path[0] != "" && exp_words[0][EXP_PAT_DONE] != 0) ? 0 : -1;
+  mb_armed      = 1'b1;
+  mb_slot       = -1;
   start_run(SOURCE_APB, start_cycle);
   wait_verdict(done_before, done_cycle);
   repeat (MBIST_LAT + 2) @(posedge clk);
   mb_armed = 1'b0;
-  if (mb_trace_on && mb_result["PHASE"][0] && mb_slot < 0) fail("no clear strobe in the run");
+  if (mb_result["PHASE"][0] && mb_clears == clears_before) fail("no clear strobe in the run");
+  if (!mb_result["PHASE"][0] && mb_clears != clears_before) fail("clear strobe in a run without MBIST phase");
   if (mb_trace_on && mb_slot >= 0 && mb_slot < mb_slots) begin
     fail($sformatf("phase ended after %0d slots, model %0d", mb_slot, mb_slots));
+  end
+  if (mb_en !== '0) fail($sformatf("collar enables %b after the run", mb_en));
+
+  // A run refused at the descriptor check never asks for the token
+  if (mb_result["REASON"][3:0] == REASON_DESC_INVALID) begin
+    expect_eq("power requests of a refused run", 64'(pwr_req_rises - pwr_before), 64'(0));
+  end
+  if (exp_words[0][EXP_PAT_DONE] == 0) begin
+    expect_eq("test-mode entries of a run without LBIST", 64'(test_mode_rises - test_before), 64'(0));
+  end
+endtask
+
+task automatic mb_check_case();
+  mb_check_verdict();
+  if (mb_result["EMIT"][1]) begin
+    check_run(0, SOURCE_APB);
+    mb_check_registers();
+    mb_check_formulas();
+    mb_check_readout();
   end
 endtask
 
@@ -249,11 +425,7 @@ task automatic test_mb_case();
   longint unsigned done_cycle;
   mb_load_case();
   mb_run_case(done_cycle);
-  mb_check_verdict();
-  if (mb_result["EMIT"][1]) begin
-    mb_check_registers();
-    mb_check_readout();
-  end
+  mb_check_case();
 endtask
 
 // ============================================================================
@@ -274,11 +446,7 @@ task automatic test_mb_stuck(input int unsigned mem, input bit on_enable, input 
     fail_stuck_value[mem] = value;
   end
   mb_run_case(done_cycle);
-  u_apb.read_ok(REG_STATUS, status);
-  if (status[ST_PASS] !== 1'b0 || status[ST_REASON_LSB+:4] !== REASON_MBIST) begin
-    fail($sformatf("stuck line on collar %0d: pass %b reason %0d, expected fail with MBIST", mem,
-                   status[ST_PASS], status[ST_REASON_LSB+:4]));
-  end
+  mb_expect_verdict($sformatf("stuck line on collar %0d", mem), 1'b0, REASON_MBIST);
   u_apb.read_ok(REG_MB_STATUS, status);
   if (status[MB_ST_COLLAR_FAIL] !== 1'b1 || status[MB_ST_COLLAR_IDX_LSB+:4] !== 4'(mem)) begin
     fail($sformatf("MB_STATUS 0x%08h does not name collar %0d", status, mem));
@@ -299,6 +467,29 @@ always @(posedge clk) begin
   end
 end
 
+// Random functional requests on memories 1 to 3 in every cycle
+bit mb_noise_on = 1'b0;
+
+always @(posedge clk) begin
+  #(DRIVE_SKEW_PS);
+  if (mb_noise_on) begin
+    for (int k = 1; k < NUM_MEMS; k++) begin
+      f_ce[k]    = 1'b1;
+      f_we[k]    = 1'($urandom);
+      f_waddr[k] = 16'($urandom);
+      f_raddr[k] = 16'($urandom);
+      f_wdata[k] = {$urandom, $urandom, $urandom, $urandom};
+    end
+  end
+end
+
+task automatic mb_noise_stop();
+  mb_noise_on = 1'b0;
+  @(posedge clk);
+  #(DRIVE_SKEW_PS + 1);
+  for (int k = 1; k < NUM_MEMS; k++) f_ce[k] = 1'b0;
+endtask
+
 task automatic test_mb_ce_watch();
   longint unsigned done_cycle;
   int unsigned     test_mode_before;
@@ -310,28 +501,539 @@ task automatic test_mb_ce_watch();
   if (mb_ce_in_test != 0) fail($sformatf("%0d chip enable cycles in test mode", mb_ce_in_test));
 endtask
 
-// An abort in the MBIST phase: the bus goes quiet within MBIST_LAT and the
-// run fails
-task automatic test_mb_abort();
+// In-field slices with functional requests on every memory port
+task automatic test_mb_ce_slice();
+  longint unsigned ce_before;
+  int unsigned     test_mode_before;
+  ce_before = g_mem[1].u_ram.ce_count + g_mem[3].u_ram.ce_count;
+  mb_noise_on = 1'b1;
+  test_mode_before = test_mode_rises;
+  test_ift_slices();
+  mb_noise_stop();
+  if (test_mode_rises - test_mode_before < 2) fail("fewer than two test-mode windows were watched");
+  if (g_mem[1].u_ram.ce_count + g_mem[3].u_ram.ce_count == ce_before) begin
+    fail("functional requests never reached the memories");
+  end
+  if (mb_ce_in_test != 0) fail($sformatf("%0d chip enable cycles in test mode", mb_ce_in_test));
+endtask
+
+// ============================================================================
+// Abort, watchdog and resets in a pass
+// ============================================================================
+localparam int unsigned MB_HIT_ABORT = 0;
+localparam int unsigned MB_HIT_WDOG = 1;
+localparam int unsigned MB_HIT_RST = 2;
+localparam int unsigned MB_HIT_AXI_RST = 3;
+localparam int unsigned MB_HIT_TRST = 4;
+localparam int unsigned MB_HIT_REP_RST = 5;
+
+// Cycles from a pin edge to the last bus strobe: two synchronizer flops,
+// the input register, the key-on manager, the engine and its output flop,
+// with two cycles of margin. The specification gives no figure for it.
+localparam int unsigned MB_PIN_CYCLES = 8;
+
+// Cycle in the middle of the test pass or of the verify pass
+function automatic longint unsigned mb_mid_pass(input bit verify);
+  if (verify) return mb_first_clear_cycle + mb_result["TEST_LEN"] + 1 + mb_result["VERIFY_LEN"] / 2;
+  return mb_first_clear_cycle + mb_result["TEST_LEN"] / 2;
+endfunction
+
+task automatic mb_wait_cycle(input longint unsigned target);
+  while (cycle < target) @(posedge clk);
+endtask
+
+// The run watchdog is set to the checked run length, and OTP grants are
+// held after the token grant so that the phase's repair load ends just
+// early enough for the expiry to fall in the chosen pass.
+task automatic mb_hold_load(input bit verify, output longint unsigned expiry);
+  longint unsigned grant_cycle;
+  longint unsigned lead;
+  while (pwr_gnt !== 1'b1) @(posedge clk);
+  grant_cycle = cycle;
+  u_otp.grant_percent = 0;
+  lead = verify ? mb_result["TEST_LEN"] + 1 + mb_result["VERIFY_LEN"] / 2 : mb_result["TEST_LEN"] / 2;
+  expiry = grant_cycle + mb_result["RUN_LEN"];
+  mb_wait_cycle(expiry - lead - 400);
+  u_otp.grant_percent = 100;
+endtask
+
+task automatic test_mb_hit(input int unsigned kind, input bit verify);
   longint unsigned start_cycle;
   longint unsigned done_cycle;
+  longint unsigned hit_cycle;
+  longint unsigned expiry;
   int unsigned     done_before;
-  logic [31:0]     status;
+  int unsigned     merges_before;
+  int unsigned     run_merges;
+  int unsigned     reads_before;
+  int unsigned     updates_before;
+  int unsigned     rises_before;
+  int unsigned     clears_before;
+  logic [3:0]      reason;
+  string           what;
+
+  what = $sformatf("%s in the %s pass", kind == MB_HIT_ABORT ? "abort" : kind == MB_HIT_WDOG ? "run watchdog" :
+                   kind == MB_HIT_RST ? "i_rst_n" : kind == MB_HIT_AXI_RST ? "i_axi_rst_n" :
+                   kind == MB_HIT_TRST ? "TRST*" : "i_rep_rst_n", verify ? "verify" : "test");
   mb_load_case();
-  mb_trace_on = 1'b0;
-  done_before      = done_rises;
-  start_run(SOURCE_APB, start_cycle);
-  while (mb_en === '0 && done_rises == done_before) @(posedge clk);
+  if (!mb_result.exists("MERGE_SET") || mb_result["MERGE_SET"] == 0) begin
+    $fatal(1, "test %s needs a case with a verify pass", test_name);
+  end
+  if (kind != MB_HIT_AXI_RST) mb_trace_on = 1'b0;
+  done_before   = done_rises;
+  run_merges    = mb_merges;
+  clears_before = mb_clears;
+  mb_clears     = 0;
+  expiry        = 0;
+
+  // start
+  if (kind == MB_HIT_WDOG) begin
+    u_apb.write_ok(REG_RUN_WDOG, mb_result["RUN_LEN"][31:0]);
+  end
+  mb_armed = (kind == MB_HIT_AXI_RST);
+  mb_slot  = -1;
+  stim_case = -1;
+  if (kind == MB_HIT_TRST) begin
+    tap_ate_start(what, done_before);
+  end else begin
+    start_run(SOURCE_APB, start_cycle);
+  end
+  if (kind == MB_HIT_WDOG) mb_hold_load(verify, expiry);
+  while (mb_clears == 0 && done_rises == done_before) @(posedge clk);
   if (done_rises != done_before) begin
-    fail("run ended done_before the MBIST phase");
+    fail("run ended before the MBIST phase");
     return;
   end
-  repeat (500) @(posedge clk);
-  drive_pin_pulse(1, 2);
+  hit_cycle = (kind == MB_HIT_WDOG) ? expiry : mb_mid_pass(verify);
+  mb_wait_cycle(hit_cycle);
+  if (mb_clears != (verify ? 2 : 1)) begin
+    fail($sformatf("%0d clear strobes at the planned cycle, the %s pass was missed", mb_clears,
+                   verify ? "verify" : "test"));
+  end
+  merges_before = mb_merges;
+  reads_before  = mb_rep_reads;
+  updates_before = mb_updates;
+  rises_before  = mb_part_rises;
+
+  // disturb
+  unique case (kind)
+    MB_HIT_ABORT: begin
+      mb_quiet(cycle + 1 + MB_PIN_CYCLES, MBIST_LAT + 2);
+      drive_pin_pulse(1, 2);
+    end
+    MB_HIT_WDOG: mb_quiet(cycle + MB_PIN_CYCLES, MBIST_LAT + 2);
+    MB_HIT_RST: begin
+      @(posedge clk);
+      #(DRIVE_SKEW_PS);
+      rst_n = 1'b0;
+      mb_quiet(cycle + RELEASE_EDGES + 2, 0);
+      wait_cycles(12);
+      #(DRIVE_SKEW_PS);
+      rst_n = 1'b1;
+    end
+    MB_HIT_AXI_RST: begin
+      @(posedge clk);
+      #(DRIVE_SKEW_PS);
+      axi_rst_n = 1'b0;
+      wait_cycles(10);
+      #(DRIVE_SKEW_PS);
+      axi_rst_n = 1'b1;
+    end
+    MB_HIT_TRST: begin
+      mb_quiet(cycle + MB_PIN_CYCLES + 2, MBIST_LAT + 2);
+      u_jtag.reset_trst(3 * TCK_PERIOD_PS);
+    end
+    default: begin
+      @(posedge clk);
+      #(DRIVE_SKEW_PS);
+      rep_rst_n = 1'b0;
+      wait_cycles(10);
+      #(DRIVE_SKEW_PS);
+      rep_rst_n = 1'b1;
+    end
+  endcase
+
+  // i_rst_n stops the run with no verdict: the partition is released
+  // without a reload
+  if (kind == MB_HIT_RST) begin
+    wait_cycles(RELEASE_EDGES + 1);
+    wait_part_out_of_reset(200);
+    mb_quiet_off();
+    expect_eq("o_done after i_rst_n", 64'(done), 64'(0));
+    expect_eq("rails after i_rst_n", 64'({pass_rail, fail_rail}), 64'(RAILS_FAIL));
+    expect_eq("repair-area reads after i_rst_n", 64'(mb_rep_reads - reads_before), 64'(0));
+    expect_eq("repair updates after i_rst_n", 64'(mb_updates - updates_before), 64'(0));
+    expect_eq("merge strobes after i_rst_n", 64'(mb_merges - merges_before), 64'(0));
+    wait_quiet(200);
+    mb_expect_status_bit("after i_rst_n", MB_ST_LOADED, 1'b1);
+    mb_expect_repair("repair kept through i_rst_n", verify);
+    return;
+  end
+
   wait_verdict(done_before, done_cycle);
-  if (mb_en !== '0 || mb_valid !== 1'b0 || mb_merge !== 1'b0) fail("bus still driven after the abort");
-  u_apb.read_ok(REG_STATUS, status);
-  if (status[ST_PASS] !== 1'b0) fail("aborted run passed");
+  repeat (MBIST_LAT + 2) @(posedge clk);
+  mb_armed = 1'b0;
+  mb_quiet_off();
+  if (mb_en !== '0) fail($sformatf("collar enables %b after the verdict", mb_en));
+
+  unique case (kind)
+    MB_HIT_AXI_RST: begin
+      if (mb_trace_on && mb_slot >= 0 && mb_slot < mb_slots) fail("phase ended early after i_axi_rst_n");
+      mb_check_case();
+    end
+    MB_HIT_REP_RST: begin
+      mb_expect_verdict(what, 1'b0, REASON_REP_LOAD);
+      expect_eq("repair-area reads after i_rep_rst_n", 64'(mb_rep_reads - reads_before), 64'(2 * NUM_MEMS));
+      if (mb_updates == updates_before) fail("no repair update after i_rep_rst_n");
+      if (mb_part_rises == rises_before || mb_part_rise_cycle < mb_last_update_cycle) begin
+        fail("partition released before the reload");
+      end
+      mb_expect_status_bit(what, MB_ST_LOADED, 1'b1);
+      mb_expect_repair("repair reloaded after i_rep_rst_n", 1'b0);
+    end
+    default: begin
+      reason = (kind == MB_HIT_WDOG) ? REASON_RUN_WDOG : REASON_ABORT;
+      mb_expect_verdict(what, 1'b0, reason);
+      expect_eq($sformatf("merge strobes after the %s", what), 64'(mb_merges - merges_before), 64'(0));
+      expect_eq("merge strobes of the run", 64'(mb_merges - run_merges), 64'(verify ? 1 : 0));
+      mb_expect_status_bit(what, MB_ST_LOADED, 1'b1);
+      mb_expect_repair(what, verify);
+    end
+  endcase
+  if (kind == MB_HIT_WDOG) u_apb.write_ok(REG_RUN_WDOG, 32'd9_500_000);
+endtask
+
+// i_rep_rst_n while the partition runs after a passing run
+task automatic test_mb_rep_rst_traffic();
+  longint unsigned done_cycle;
+  int unsigned     reads_before;
+  int unsigned     updates_before;
+  int unsigned     rises_before;
+  longint unsigned pulse_cycle;
+  bit              rails_dropped;
+  bit              part_reset;
+  mb_load_case();
+  mb_run_case(done_cycle);
+  mb_check_verdict();
+  if (!mb_result["VERDICT"][0]) $fatal(1, "test %s needs a passing case", test_name);
+  wait_part_out_of_reset(2000);
+  wl_on = 1'b1;
+  mb_noise_on = 1'b1;
+  wait_cycles(300);
+  reads_before   = mb_rep_reads;
+  updates_before = mb_updates;
+  rises_before   = mb_part_rises;
+  @(posedge clk);
+  #(DRIVE_SKEW_PS);
+  rep_rst_n = 1'b0;
+  pulse_cycle = cycle;
+  wait_cycles(10);
+  #(DRIVE_SKEW_PS);
+  rep_rst_n = 1'b1;
+  rails_dropped = 1'b0;
+  part_reset    = 1'b0;
+  for (int i = 0; i < 5000 && mb_part_rises == rises_before; i++) begin
+    @(posedge clk);
+    if (pass_rail === 1'b0) rails_dropped = 1'b1;
+    if (part_rst_n === 1'b0) part_reset = 1'b1;
+  end
+  mb_noise_stop();
+  wl_on = 1'b0;
+  if (!part_reset) fail("partition never reset after i_rep_rst_n");
+  if (!rails_dropped) fail("key-on rails stayed at pass after i_rep_rst_n");
+  if (mb_part_rises == rises_before) fail("partition not released after the reload");
+  expect_eq("repair-area reads after i_rep_rst_n", 64'(mb_rep_reads - reads_before), 64'(2 * NUM_MEMS));
+  if (mb_updates == updates_before || mb_last_update_cycle > mb_part_rise_cycle) begin
+    fail("no reload before the partition was released");
+  end
+  wait_quiet(200);
+  mb_expect_verdict("after i_rep_rst_n in traffic", 1'b0, REASON_REP_LOAD);
+  mb_expect_status_bit("after i_rep_rst_n in traffic", MB_ST_LOADED, 1'b1);
+  mb_expect_repair("repair reloaded in traffic", 1'b0);
+endtask
+
+// ============================================================================
+// Power-up repair load and functional traffic
+// ============================================================================
+// Every word of memory k written with random data through the functional
+// port, then read back against a fault-free copy
+task automatic mb_traffic(input int unsigned k);
+  logic [127:0] reference[];
+  int unsigned  errors;
+  reference = new[MB_DEPTH[k]];
+  errors    = 0;
+  for (int unsigned a = 0; a < MB_DEPTH[k]; a++) begin
+    reference[a] = {$urandom, $urandom, $urandom, $urandom} & ((128'd1 << MB_WIDTH[k]) - 1);
+    @(posedge clk);
+    #(DRIVE_SKEW_PS);
+    f_ce[k]    = 1'b1;
+    f_we[k]    = 1'b1;
+    f_waddr[k] = 16'(a);
+    f_wdata[k] = reference[a];
+  end
+  for (int unsigned a = 0; a < MB_DEPTH[k]; a++) begin
+    @(posedge clk);
+    #(DRIVE_SKEW_PS);
+    f_ce[k]    = 1'b1;
+    f_we[k]    = 1'b0;
+    f_raddr[k] = 16'(a);
+    @(posedge clk);
+    #(DRIVE_SKEW_PS);
+    f_ce[k] = 1'b0;
+    if ((f_rdata[k] & ((128'd1 << MB_WIDTH[k]) - 1)) !== reference[a]) begin
+      if (errors < 4) fail($sformatf("memory %0d word %0d reads 0x%0h, written 0x%0h", k, a, f_rdata[k],
+                                     reference[a]));
+      errors++;
+    end
+  end
+  f_ce[k] = 1'b0;
+  $display("RESULT: memory %0d, %0d words written and read back, %0d errors", k, MB_DEPTH[k], errors);
+endtask
+
+// Power-up of the block, the repair and every reset, without autostart
+task automatic mb_power_up(input bit block);
+  @(posedge clk);
+  #(DRIVE_SKEW_PS);
+  if (block) begin
+    rst_n  = 1'b0;
+    trst_n = 1'b0;
+  end
+  axi_rst_n = 1'b0;
+  rep_rst_n = 1'b0;
+  wait_cycles(10);
+  #(DRIVE_SKEW_PS);
+  axi_rst_n = 1'b1;
+  trst_n    = 1'b1;
+  rep_rst_n = 1'b1;
+  rst_n     = 1'b1;
+  wait_cycles(RELEASE_EDGES + 1);
+endtask
+
+task automatic test_mb_power_up(input bit silent);
+  int unsigned     pwr_before;
+  int unsigned     rises_before;
+  int unsigned     updates_before;
+  int unsigned     reads_before;
+  logic            slverr;
+  logic [31:0]     status;
+  mb_load_case();
+  pwr_before     = pwr_req_rises;
+  rises_before   = mb_part_rises;
+  updates_before = mb_updates;
+  reads_before   = mb_rep_reads;
+  if (silent) begin
+    u_apb.write(REG_START_WDOG, 32'd3000, slverr);
+    if (slverr !== 1'b0) fail("START_WDOG write refused between runs");
+    u_otp.silent = 1'b1;
+  end else begin
+    u_otp.latency       = 9;
+    u_otp.grant_percent = 60;
+  end
+
+  // START_WDOG writes are refused during a load and i_rst_n would return it
+  // to 50 million cycles, so the silent case powers up the partition alone
+  mb_power_up(!silent);
+  wait_part_out_of_reset(silent ? 5000 : 3000);
+  expect_eq("power requests without autostart", 64'(pwr_req_rises - pwr_before), 64'(0));
+  expect_eq("o_done after the power-up load", 64'(done), 64'(0));
+  u_apb.read_ok(REG_MB_STATUS, status);
+  expect_eq("MB_STATUS.LOADED after the power-up load", 64'(status[MB_ST_LOADED]), 64'(1));
+  expect_eq("MB_STATUS.REP_TIMEOUT after the power-up load", 64'(status[MB_ST_REP_TIMEOUT]),
+            64'(silent));
+  expect_eq("MB_STATUS.REP_DED after the power-up load", 64'(status[MB_ST_REP_DED]), 64'(0));
+  if (silent) begin
+    expect_eq("repair updates with a silent OTP", 64'(mb_updates - updates_before), 64'(0));
+    mb_expect_repair_zero("after a silent OTP");
+    reset_all(8);
+    u_otp.silent = 1'b0;
+    wait_part_out_of_reset(2000);
+    u_apb.write_ok(REG_START_WDOG, 32'd50_000_000);
+    return;
+  end
+  expect_eq("repair-area reads of the power-up load", 64'(mb_rep_reads - reads_before), 64'(2 * NUM_MEMS));
+  if (mb_updates == updates_before || mb_last_update_cycle > mb_part_rise_cycle) begin
+    fail("partition released before the repair update");
+  end
+  u_otp.latency       = 3;
+  u_otp.grant_percent = 100;
+  mb_expect_repair("power-up load", 1'b0);
+  for (int unsigned k = 1; k < NUM_MEMS; k++) mb_traffic(k);
+endtask
+
+task automatic mb_expect_repair_zero(input string what);
+  logic [63:0] records[NUM_MEMS];
+  mb_readout(records);
+  for (int k = 0; k < NUM_MEMS; k++) begin
+    if ((records[k] & mb_rec_mask(k)) !== '0) begin
+      fail($sformatf("%s: repair record %0d reads 0x%016h, expected no entry", what, k, records[k]));
+    end
+  end
+endtask
+
+// ============================================================================
+// Accesses in the first cycle after a reset
+// ============================================================================
+task automatic test_mb_first_access();
+  logic [31:0] value;
+  logic        slverr;
+  logic [127:0] data;
+  int unsigned updates_before;
+
+  mb_load_case();
+
+  // APB read whose setup phase is the cycle in which i_rst_n rises
+  @(posedge clk);
+  #(DRIVE_SKEW_PS);
+  rst_n = 1'b0;
+  wait_cycles(RELEASE_EDGES + 4);
+  fork
+    begin
+      @(posedge clk);
+      #(DRIVE_SKEW_PS - 1);
+      rst_n = 1'b1;
+    end
+    begin
+      #(CLK_PERIOD_PS - 100);
+      u_apb.check_waits = 1'b0;
+      u_apb.read(REG_MB_STATUS, value, slverr);
+      u_apb.check_waits = 1'b1;
+    end
+  join
+  expect_eq("PSLVERR of MB_STATUS read across the i_rst_n release", 64'(slverr), 64'(0));
+  expect_eq("MB_STATUS.LOADED read across the i_rst_n release", 64'(value[MB_ST_LOADED]), 64'(1));
+  wait_quiet(200);
+  wait_part_out_of_reset(2000);
+
+  // functional write and read of memory 1 from the first cycle after the
+  // collars leave reset, before the reload changes the repair
+  updates_before = mb_updates;
+  @(posedge clk);
+  #(DRIVE_SKEW_PS);
+  rep_rst_n = 1'b0;
+  wait_cycles(6);
+  #(DRIVE_SKEW_PS);
+  rep_rst_n = 1'b1;
+  while (cut_rep_rst_n !== 1'b1) @(posedge clk);
+  #(DRIVE_SKEW_PS);
+  data     = 128'(32'hA5C3_0F96);
+  f_ce[1]    = 1'b1;
+  f_we[1]    = 1'b1;
+  f_waddr[1] = 16'd1;
+  f_wdata[1] = data;
+  @(posedge clk);
+  #(DRIVE_SKEW_PS);
+  f_we[1]    = 1'b0;
+  f_raddr[1] = 16'd1;
+  @(posedge clk);
+  #(DRIVE_SKEW_PS);
+  f_ce[1] = 1'b0;
+  expect_eq("memory 1 read in the first cycles after i_rep_rst_n", 64'(f_rdata[1][31:0]), 64'(data[31:0]));
+  expect_eq("repair updates before the functional read", 64'(mb_updates - updates_before), 64'(0));
+  wait_part_out_of_reset(5000);
+  wait_quiet(200);
+  mb_expect_verdict("after i_rep_rst_n with the partition running", 1'b0, REASON_REP_LOAD);
+  mb_expect_repair("repair reloaded after i_rep_rst_n", 1'b0);
+endtask
+
+// ============================================================================
+// Refused accesses
+// ============================================================================
+task automatic mb_write_refused(input string what, input logic [11:0] addr, input logic [31:0] data);
+  logic        slverr;
+  logic [31:0] old_value;
+  logic [31:0] new_value;
+  u_apb.read_ok(addr, old_value);
+  u_apb.write(addr, data, slverr);
+  u_apb.read_ok(addr, new_value);
+  expect_eq($sformatf("PSLVERR of %s", what), 64'(slverr), 64'(1));
+  expect_eq($sformatf("register new_value %s", what), 64'(new_value), 64'(old_value));
+endtask
+
+// Writes during the MBIST phase of a run, from APB and the TAP
+task automatic test_mb_refuse_run();
+  longint unsigned done_cycle;
+  logic   [42:0]   result;
+  logic   [31:0]   cfg0;
+  logic   [63:0]   fuse0;
+  mb_load_case();
+  fuse0 = mb_fuse_record(0);
+  fork
+    mb_run_case(done_cycle);
+    begin
+      while (mb_clears == 0 || mb_clear === 1'b1) @(posedge clk);
+      u_apb.read_ok(REG_MB_CFG0, cfg0);
+      mb_write_refused("an MB_CFG0 write in a run", REG_MB_CFG0, cfg0 ^ 32'h30);
+      mb_write_refused("an MB_CFG5 write in a run", REG_MB_CFG0 + 12'h14, 32'h55);
+      mb_write_refused("a REP_WIN write in a run", REG_REP_WIN, ~fuse0[31:0]);
+      mb_write_refused("a REP_CTRL.LOAD in a run", REG_REP_CTRL, 32'h1 << REP_CTRL_LOAD);
+      mb_write_refused("a REP_CTRL.READ in a run", REG_REP_CTRL, 32'h1 << REP_CTRL_READ);
+      tap_reg(1'b1, REG_MB_CFG0, cfg0 ^ 32'h30, result);
+      expect_eq("TAP write of MB_CFG0 in a run: DONE", 64'(result[TAP_REG_DONE]), 64'(1));
+      expect_eq("TAP write of MB_CFG0 in a run: LOCKOUT", 64'(result[TAP_REG_LOCKOUT]), 64'(1));
+      if (busy !== 1'b1) fail("refusals were not all made inside the run");
+    end
+  join
+  mb_check_case();
+  u_apb.read_ok(REG_MB_CFG0, cfg0);
+  expect_eq("MB_CFG0 after the refused writes", 64'(cfg0), 64'(u_otp.mem[otp_base-16'd64][31:0]));
+endtask
+
+// Writes during an in-field session
+task automatic test_mb_refuse_if();
+  logic [42:0] result;
+  logic [31:0] cfg0;
+  ift_keyon();
+  ift_enable();
+  ift_read(REG_MB_CFG0, cfg0);
+  ift_write_refused("an MB_CFG0 write in a session", REG_MB_CFG0, cfg0 ^ 32'h30);
+  ift_write_refused("a REP_WIN write in a session", REG_REP_WIN + 12'h8, 32'h8001);
+  ift_write_refused("a REP_CTRL.LOAD in a session", REG_REP_CTRL, 32'h1 << REP_CTRL_LOAD);
+  tap_reg(1'b1, REG_MB_CFG0, cfg0 ^ 32'h30, result);
+  expect_eq("TAP write of MB_CFG0 in a session: DONE", 64'(result[TAP_REG_DONE]), 64'(1));
+  if (result[TAP_REG_ERROR] !== 1'b1 && result[TAP_REG_LOCKOUT] !== 1'b1) begin
+    fail("TAP write of MB_CFG0 in a session was neither refused nor locked out");
+  end
+  ift_read(REG_MB_CFG0, result[31:0]);
+  expect_eq("MB_CFG0 after the refused TAP write", 64'(result[31:0]), 64'(cfg0));
+  ift_write(REG_IF_CTRL, ift_ctrl_word(1'b0));
+  ift_expect_end("a disable between slices", 4'hF, 0);
+endtask
+
+// ============================================================================
+// MBIST then LBIST in two repair states
+// ============================================================================
+task automatic test_mb_mblb_repair();
+  longint unsigned done_cycle;
+  longint unsigned start_cycle;
+  int unsigned     done_before;
+  logic            slverr;
+  logic [31:0]     value;
+
+  test_mb_case();
+
+  // empty records through the window and a load command
+  for (int k = 0; k < NUM_MEMS; k++) begin
+    u_apb.write_ok(REG_REP_WIN + 12'(8 * k), 32'd0);
+    u_apb.write_ok(REG_REP_WIN + 12'(8 * k + 4), 32'd0);
+  end
+  done_before = done_rises;
+  u_apb.write(REG_REP_CTRL, 32'h1 << REP_CTRL_LOAD, slverr);
+  expect_eq("PSLVERR of REP_CTRL.LOAD between runs", 64'(slverr), 64'(0));
+  wait_verdict(done_before, done_cycle);
+  mb_expect_verdict("load command", 1'b0, REASON_REP_LOAD);
+  wait_part_out_of_reset(2000);
+  mb_expect_repair_zero("after the load command");
+
+  // same LBIST result with no repair in use
+  mb_trace_on = 1'b0;
+  mb_run_case(done_cycle);
+  check_run(0, SOURCE_APB);
+  u_apb.read_ok(REG_MB_MEM_STATUS0, value);
+  for (int k = 0; k < NUM_MEMS; k++) begin
+    if (value[4*k+:3] !== MEM_PASS) begin
+      fail($sformatf("memory %0d status %0d with no repair in use, expected PASS", k, value[4*k+:3]));
+    end
+  end
 endtask
 
 // ============================================================================
@@ -339,16 +1041,33 @@ endtask
 // ============================================================================
 task automatic run_tests_mb(input string name, output bit handled);
   handled = 1'b1;
-  if (name.substr(0, 2) == "mb_" && !(name inside {"mb_stuck_fail", "mb_stuck_en", "mb_ce_watch",
-                                                   "mb_abort"})) begin
-    test_mb_case();
-    return;
-  end
   unique case (name)
-    "mb_stuck_fail": test_mb_stuck(2, 1'b0, 1'b0);
-    "mb_stuck_en":   test_mb_stuck(1, 1'b1, 1'b0);
-    "mb_ce_watch":   test_mb_ce_watch();
-    "mb_abort":      test_mb_abort();
-    default:         handled = 1'b0;
+    "mb_stuck_fail":       test_mb_stuck(2, 1'b0, 1'b0);
+    "mb_stuck_en":         test_mb_stuck(1, 1'b1, 1'b0);
+    "mb_ce_watch":         test_mb_ce_watch();
+    "mb_ce_slice":         test_mb_ce_slice();
+    "mb_abort_test":       test_mb_hit(MB_HIT_ABORT, 1'b0);
+    "mb_abort_verify":     test_mb_hit(MB_HIT_ABORT, 1'b1);
+    "mb_wdog_test":        test_mb_hit(MB_HIT_WDOG, 1'b0);
+    "mb_wdog_verify":      test_mb_hit(MB_HIT_WDOG, 1'b1);
+    "mb_rst_test":         test_mb_hit(MB_HIT_RST, 1'b0);
+    "mb_rst_verify":       test_mb_hit(MB_HIT_RST, 1'b1);
+    "mb_axi_rst_test":     test_mb_hit(MB_HIT_AXI_RST, 1'b0);
+    "mb_axi_rst_verify":   test_mb_hit(MB_HIT_AXI_RST, 1'b1);
+    "mb_trst_test":        test_mb_hit(MB_HIT_TRST, 1'b0);
+    "mb_trst_verify":      test_mb_hit(MB_HIT_TRST, 1'b1);
+    "mb_rep_rst_test":     test_mb_hit(MB_HIT_REP_RST, 1'b0);
+    "mb_rep_rst_verify":   test_mb_hit(MB_HIT_REP_RST, 1'b1);
+    "mb_rep_rst_traffic":  test_mb_rep_rst_traffic();
+    "mb_pwrup_slow":       test_mb_power_up(1'b0);
+    "mb_pwrup_silent":     test_mb_power_up(1'b1);
+    "mb_first_access":     test_mb_first_access();
+    "mb_refuse_run":       test_mb_refuse_run();
+    "mb_refuse_if":        test_mb_refuse_if();
+    "mb_mblb_repair":      test_mb_mblb_repair();
+    default: begin
+      if (name.len() > 3 && name.substr(0, 2) == "mb_") test_mb_case();
+      else handled = 1'b0;
+    end
   endcase
 endtask
