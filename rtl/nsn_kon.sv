@@ -516,7 +516,8 @@ module nsn_kon
 
   assign len_need        = content_has_mbist(i_mb_cfg.content);
   assign len_go          = (state_r == KON_FENCE) && results_live && !cmd_r && !stop_req
-                           && (reg_run_r || desc_ok_r) && len_need && !len_issued_r;
+                           && !desc_err_evt && (reg_run_r || desc_ok_r) && len_need
+                           && !len_issued_r;
   assign len_refused_evt = (state_r == KON_FENCE) && len_issued_r && i_len_done && i_len_refused;
   assign desc_ready      = (reg_run_r || desc_ok_r) && (!len_need || len_ok_r);
   assign phase_end       = (state_r == KON_MBIST) && (i_phase_done || force_end);
@@ -605,7 +606,9 @@ module nsn_kon
         end
       end
       KON_PRST: begin
-        if (need_load && !wdog_fired_r) begin
+        // No load begins in the expiry cycle, because its give-up would
+        // wait for an expiry that has already passed.
+        if (need_load && !wdog_fired_r && !wdog_expiry) begin
           state_nxt = KON_LOAD;
         end else if (hold_end) begin
           fence_open = 1'b1;

@@ -90,6 +90,7 @@ module nsn_mbist_chain
   logic                   shifting;
   logic                   count_end;
   logic                   give_up;
+  logic                   timeout;
   logic                   stop;
   logic                   finish;
   logic                   ded_record;
@@ -98,6 +99,10 @@ module nsn_mbist_chain
   assign shifting = (state_r == CH_SHIFT) || (state_r == CH_READ);
   assign count_end = (count_r == '0);
   assign give_up = i_load_giveup && ((state_r == CH_FETCH) || (state_r == CH_SHIFT));
+  // Every give-up sets the flag, also one that finds no load in the chain,
+  // so the manager does not load again. A load that has just updated is no
+  // timeout.
+  assign timeout = i_load_giveup && (state_r != CH_UPDATE) && !load_done_r;
   assign stop = i_stop && ((state_r == CH_FETCH) || (state_r == CH_SHIFT));
   assign finish = (state_r == CH_UPDATE) || give_up;
   assign ded_record = (state_r == CH_FETCH) && i_rep_rec_valid && i_rep_rec_ded &&
@@ -182,8 +187,10 @@ module nsn_mbist_chain
         load_ded_r <= 1'b1;
       end
 
-      if (idle && i_load_start) begin
-        lost_r <= !i_rep_rst_n;
+      // A repair reset between the first shift and the update clears the
+      // collar stages. One before the shift, during the fetch, is harmless.
+      if ((state_r != CH_SHIFT) && (state_r != CH_UPDATE)) begin
+        lost_r <= 1'b0;
       end else if (!i_rep_rst_n) begin
         lost_r <= 1'b1;
       end
@@ -197,7 +204,7 @@ module nsn_mbist_chain
       rep_ded_r     <= 1'b0;
       rep_timeout_r <= 1'b0;
     end else begin
-      if (i_rst_n && finish && !lost_r) begin
+      if (i_rst_n && (((state_r == CH_UPDATE) && !lost_r) || timeout)) begin
         loaded_r <= 1'b1;
       end
 
@@ -207,7 +214,7 @@ module nsn_mbist_chain
         rep_ded_r <= 1'b0;
       end
 
-      if (i_rst_n && give_up) begin
+      if (i_rst_n && timeout) begin
         rep_timeout_r <= 1'b1;
       end else if (i_timeout_w1c) begin
         rep_timeout_r <= 1'b0;
