@@ -15,9 +15,11 @@ FORMAL_DIR        := $(ROOT)/dv/formal
 FORMAL_OUT        ?= $(ROOT)/build/formal
 # Longest first, so that parallel runs end together
 FORMAL_PROOFS     ?= gld_order_bmc gld_order_reach sav_crc fence occ_pulses prpg_matrix \
+                     bira_repair mcol_1r1w mcol_func \
                      misr_matrix kon_bound kon_slice pwr_arb pwr_arb_edge gld_port fifo_order \
                      acc_cdc acc_cdc_done sav_order sav_crc32
 FORMAL_SVA_TBS    ?= occ_pulses prpg_matrix misr_matrix fence kon_bound pwr_arb gld_order acc_cdc \
+                     bira_repair mcol_func \
                      acc_cdc_done sav_order sav_crc
 FORMAL_SEEDS      ?= 1 2 3
 PYTHON            ?= python3

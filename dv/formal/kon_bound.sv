@@ -48,7 +48,19 @@ module kon_bound
     input logic              seq_suspended,
     input logic              crc_equal,
     input logic              first_fail_vld,
-    input logic [CNT16_W-1:0] first_fail_idx
+    input logic [CNT16_W-1:0] first_fail_idx,
+    // memory BIST and repair
+    input mb_cfg_t           mb_cfg,
+    input logic              rep_load_cmd,
+    input logic              rep_read_cmd,
+    input logic              len_done,
+    input logic              len_refused,
+    input logic              phase_done,
+    input logic              phase_fail,
+    input logic              load_done,
+    input logic              load_ded,
+    input logic              loaded,
+    input logic              chain_busy
 );
 
   // The age saturates above the largest bound, 2 x WDOG_LIMIT + HOLD_LIMIT +
@@ -64,11 +76,16 @@ module kon_bound
   localparam int unsigned GRACE = 32;
 
   // state codes of STATUS.STATE
-  localparam logic [2:0] ST_FENCE = 3'd1;
-  localparam logic [2:0] ST_TOKEN = 3'd2;
-  localparam logic [2:0] ST_TEST = 3'd3;
-  localparam logic [2:0] ST_RELEASE = 3'd4;
-  localparam logic [2:0] ST_PRST = 3'd5;
+  localparam logic [3:0] ST_IDLE = 4'd0;
+  localparam logic [3:0] ST_FENCE = 4'd1;
+  localparam logic [3:0] ST_TOKEN = 4'd2;
+  localparam logic [3:0] ST_TEST = 4'd3;
+  localparam logic [3:0] ST_RELEASE = 4'd4;
+  localparam logic [3:0] ST_PRST = 4'd5;
+  localparam logic [3:0] ST_DONE = 4'd6;
+  localparam logic [3:0] ST_RECOVER = 4'd7;
+  localparam logic [3:0] ST_MBIST = 4'd8;
+  localparam logic [3:0] ST_LOAD = 4'd9;
 
   typedef logic [AGE_W-1:0] age_t;
   typedef logic [SPAN_W-1:0] span_t;
@@ -83,7 +100,12 @@ module kon_bound
   logic       run_start;
   logic       busy;
   logic       done;
-  logic [2:0] state;
+  logic [3:0] state;
+  logic       pwr_req;
+  logic       test_mode;
+  logic       part_rst_n;
+  logic       phase_start;
+  logic       load_start;
 
   nsn_kon #(
       .AXI_ID_W    (1),
@@ -126,10 +148,10 @@ module kon_bound
       .i_final_pass    (final_pass),
       .i_ckpt_fail     (ckpt_fail),
       .i_golden_en     (golden_en),
-      .o_pwr_req       (),
+      .o_pwr_req       (pwr_req),
       .i_pwr_gnt       (pwr_gnt),
-      .o_test_mode     (),
-      .o_part_rst_n    (),
+      .o_test_mode     (test_mode),
+      .o_part_rst_n    (part_rst_n),
       .o_in_system     (),
       .o_done          (done),
       .o_pass_rail     (),
@@ -160,6 +182,25 @@ module kon_bound
       .o_if_pass_rail    (),
       .o_if_fail_rail    (),
       .o_if_toggle       (),
+      .i_mb_cfg          (mb_cfg),
+      .i_rep_load_cmd    (rep_load_cmd),
+      .i_rep_read_cmd    (rep_read_cmd),
+      .o_len_start       (),
+      .i_len_done        (len_done),
+      .i_len_refused     (len_refused),
+      .o_mb_run_start    (),
+      .o_phase_start     (phase_start),
+      .o_mb_abort        (),
+      .i_phase_done      (phase_done),
+      .i_phase_fail      (phase_fail),
+      .o_load_start      (load_start),
+      .o_load_src        (),
+      .o_load_giveup     (),
+      .i_load_done       (load_done),
+      .i_load_ded        (load_ded),
+      .i_loaded          (loaded),
+      .o_read_start      (),
+      .i_chain_busy      (chain_busy),
       .i_part_awid     (1'b0),
       .i_part_awaddr   (4'd0),
       .i_part_awlen    (8'd0),
@@ -236,8 +277,9 @@ module kon_bound
       .i_part_rready   (1'b0)
   );
 
-  // A session start shows on the same output with the session active.
-  assign run_start = start_shown && !if_active;
+  // A session start shows on the same output, also in the cycle a session
+  // that wraps ends on a lost repair, so the key-on pulse is read inside.
+  assign run_start = u_kon.run_start_r;
 
   // ==========================================================================
   // Previous cycle
@@ -318,37 +360,120 @@ module kon_bound
   // ==========================================================================
   // finish is the latest age at which o_done can rise from the present
   // state, whatever the inputs do. A watchdog expires wdog_left cycles on,
-  // the forced end follows GRACE cycles after that, TEST then needs two
-  // cycles to reach PRST and RELEASE one, and PRST holds for at most the
-  // hold term. A grant before the start expiry reloads the counter with the
-  // run limit.
+  // the forced end follows GRACE cycles after that, TEST and MBIST then
+  // need two cycles to reach PRST and RELEASE one, and PRST holds for at
+  // most the hold term. A grant before the start expiry reloads the counter
+  // with the run limit. Before an expiry PRST can still enter a repair
+  // load, which the watchdog gives up and the grace ends like a test, and
+  // that path outlasts the hold. A
+  // load that has seen the expiry without a give-up has no end the unit
+  // can force, so it gets no finite finish.
+  logic  run_busy;
   logic  fired;
+  logic  giveup_sent;
+  logic  load_issued;
   span_t wdog_left;
   span_t grace_left;
+  span_t wdog_end;
   span_t finish;
   span_t deadline;
 
-  assign fired      = u_kon.wdog_fired_r;
-  assign wdog_left  = span_t'(u_kon.wdog_left_r);
-  assign grace_left = span_t'(GRACE) - span_t'(u_kon.grace_r);
+  assign run_busy    = u_kon.busy_r;
+  assign fired       = u_kon.wdog_fired_r;
+  assign giveup_sent = u_kon.giveup_sent_r;
+  assign load_issued = u_kon.load_issued_r;
+  assign wdog_left   = span_t'(u_kon.wdog_left_r);
+  assign grace_left  = span_t'(GRACE) - span_t'(u_kon.grace_r);
+  assign wdog_end    = age + wdog_left + span_t'(GRACE + 3) + hold;
 
   always_comb begin
     unique case (state)
-      ST_FENCE, ST_TOKEN: finish = age + wdog_left + run_limit + span_t'(GRACE + 3) + hold;
-      ST_TEST: begin
-        finish = fired ? age + grace_left + span_t'(2) + hold
-                       : age + wdog_left + span_t'(GRACE + 3) + hold;
+      ST_FENCE, ST_TOKEN: finish = wdog_end + run_limit;
+      ST_MBIST, ST_TEST:  finish = fired ? age + grace_left + span_t'(2) + hold : wdog_end;
+      ST_RELEASE:         finish = fired ? age + grace_left + span_t'(1) + hold : wdog_end;
+      ST_PRST:            finish = fired ? age + span_t'(u_kon.hold_r) + span_t'(1) : wdog_end;
+      ST_LOAD: begin
+        if (!fired) begin
+          finish = wdog_end;
+        end else if (!giveup_sent) begin
+          finish = '1;
+        end else begin
+          finish = load_issued ? age + grace_left + span_t'(2) + hold : age + span_t'(2) + hold;
+        end
       end
-      ST_RELEASE: begin
-        finish = fired ? age + grace_left + span_t'(1) + hold
-                       : age + wdog_left + span_t'(GRACE + 2) + hold;
-      end
-      ST_PRST: finish = age + span_t'(u_kon.hold_r) + span_t'(1);
       default: finish = age;
     endcase
   end
 
   assign deadline = start_limit + run_limit + hold + span_t'(GRACE + 4);
+
+  // ==========================================================================
+  // Repair load outside a run
+  // ==========================================================================
+  // The load age is 1 in the first LOAD cycle. The start limit is the one
+  // the unit took on entry, which the register bank keeps while the load
+  // shows busy. The limit counter runs START_WDOG cycles to the give-up and
+  // GRACE cycles after it when the load was issued.
+  logic       load_out;
+  logic [3:0] state_q;
+  age_t       load_age_r;
+  age_t       load_limit_r;
+  logic       load_entry;
+  age_t       load_age;
+  age_t       load_limit;
+  span_t      load_age_span;
+  span_t      load_end_limit;
+  span_t      load_left;
+
+  assign load_out       = (state == ST_LOAD) && !run_busy;
+  assign load_entry     = load_out && (state_q != ST_LOAD);
+  assign load_age       = load_entry ? age_t'(1) : load_age_r;
+  assign load_limit     = load_entry ? age_t'(start_wdog_q) : load_limit_r;
+  assign load_age_span  = span_t'(load_age);
+  assign load_end_limit = span_t'(load_limit) + span_t'(GRACE + 2);
+  assign load_left      = span_t'(u_kon.load_left_r);
+
+  always @(posedge clk) begin
+    state_q <= state;
+    if (!rst_n) begin
+      load_age_r   <= '0;
+      load_limit_r <= '0;
+    end else begin
+      load_limit_r <= load_limit;
+      if (load_age != '1) begin
+        load_age_r <= load_age + age_t'(1);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Fence, test mode and grant around loads and the MBIST phase
+  // ==========================================================================
+  // The token is held from a grant seen with the request high until the
+  // request falls. The fence is closing from a close command or its own
+  // reset until an open command, which its reset overrides.
+  logic fence_close_cmd;
+  logic fence_open_cmd;
+  logic ack_q;
+  logic closing_r;
+  logic test_mode_q;
+  logic token_r;
+
+  assign fence_close_cmd = u_kon.u_fence.i_close;
+  assign fence_open_cmd  = u_kon.u_fence.i_open;
+
+  always @(posedge clk) begin
+    ack_q       <= fence_ack;
+    test_mode_q <= test_mode;
+    token_r     <= pwr_req && (token_r || pwr_gnt);
+    if (!axi_rst_n) begin
+      closing_r <= 1'b1;
+    end else if (fence_open_cmd) begin
+      closing_r <= 1'b0;
+    end else if (fence_close_cmd) begin
+      closing_r <= 1'b1;
+    end
+  end
 
   // ==========================================================================
   // Slice age against the slice bounds
@@ -495,7 +620,10 @@ module kon_bound
   // The watchdog limits are registers that refuse writes while a run is
   // busy, so a value changes only after a cycle without busy or in reset.
   // Every other input is free, the in-field limits and the record included.
+  // The fence acknowledges at will while it is closing, and never while it
+  // is open.
   always_comb begin
+    assume (!fence_ack || closing_r);
     assume (start_wdog <= WDOG_W'(WDOG_LIMIT));
     assume (run_wdog <= WDOG_W'(WDOG_LIMIT));
     assume (cfg.part_rst_cycles <= CNT16_W'(HOLD_LIMIT));
@@ -517,7 +645,7 @@ module kon_bound
   // state reachable from reset. A fault that breaks a lemma therefore fails
   // the base case within a few steps, even where the broken state lies
   // thousands of cycles after reset.
-  localparam int unsigned CHECKS = 29;
+  localparam int unsigned CHECKS = 49;
 
   logic [CHECKS-1:0] check;
 
@@ -526,11 +654,13 @@ module kon_bound
     check[0]  = !(waiting && !done && age >= bound);
 
     // A run is busy from its start event until its verdict.
-    check[1]  = busy == (waiting && !done);
-    // A busy run is in one of the run states.
-    check[2]  = !busy || (state inside {ST_FENCE, ST_TOKEN, ST_TEST, ST_RELEASE, ST_PRST});
+    check[1]  = run_busy == (waiting && !done);
+    // A run is busy exactly in the run states and in the loads it makes.
+    check[2]  = run_busy == ((state inside {ST_FENCE, ST_TOKEN, ST_MBIST, ST_TEST, ST_RELEASE,
+                                            ST_PRST})
+                             || (state == ST_LOAD && u_kon.load_kind_r[1]));
     // An expiry leaves FENCE and TOKEN in its own cycle.
-    check[3]  = !(busy && (state inside {ST_FENCE, ST_TOKEN}) && fired);
+    check[3]  = !(run_busy && (state inside {ST_FENCE, ST_TOKEN}) && fired);
     // The grace count stops at the forced end.
     check[4]  = u_kon.grace_r <= GRACE;
     // The counters and the harness copies hold only limited values.
@@ -545,7 +675,7 @@ module kon_bound
     // No run state can outlast its remaining watchdog, grace and hold.
     check[11] = !(waiting && !done) || finish <= deadline;
     // A key-on run finds the slice manager outside a session.
-    check[12] = !busy || (slice_state inside {IF_OFF, IF_END});
+    check[12] = !run_busy || (slice_state inside {IF_OFF, IF_END});
 
     // slice decision (or skip in the drain) within the bound of the grant
     check[13] = !(before_decide && slice_age >= decide_limit);
@@ -578,6 +708,54 @@ module kon_bound
     // A cut comes with the watchdog run out and lasts to the slice end.
     check[28] = !slice_cut || ((slice_state inside {IF_RUN, IF_ABORT, IF_SETTLE, IF_DECIDE,
                                                    IF_RESUME, IF_PRST}) && slice_wdog == '0);
+
+    // load outside a run ended within START_WDOG + GRACE + 2 cycles
+    check[29] = !(load_out && load_age_span > load_end_limit);
+    // A load starts only with the fence acknowledged and test mode off, in
+    // this cycle and in the one that decided it.
+    check[30] = !load_start || (state == ST_LOAD && ack_q && !test_mode_q && !test_mode);
+    // In LOAD the fence is kept closing and never opened while it
+    // acknowledges, test mode stays off and the partition is held in reset.
+    check[31] = !(state == ST_LOAD)
+                || (!test_mode && (!fence_ack || (fence_close_cmd && !fence_open_cmd && !part_rst_n)));
+    // The MBIST phase starts only inside a key-on run's grant, test mode off.
+    check[32] = !phase_start
+                || (run_busy && state == ST_MBIST && pwr_req && token_r && !test_mode);
+
+    // Load lemmas: the limit counter, the copies and the age track each
+    // other until the give-up, and the grace after it.
+    check[33] = u_kon.load_left_r <= WDOG_W'(WDOG_LIMIT > GRACE ? WDOG_LIMIT : GRACE);
+    check[34] = load_limit_r <= age_t'(WDOG_LIMIT);
+    check[35] = !load_out || giveup_sent || (load_age_span + load_left == span_t'(load_limit) + span_t'(1));
+    check[36] = !load_out || !giveup_sent || !load_issued
+                || (load_left <= span_t'(GRACE) && load_age_span + load_left <= load_end_limit);
+    // A give-up in a run comes with the expiry, and an expired run in LOAD
+    // has sent its give-up.
+    check[37] = !(run_busy && state == ST_LOAD && giveup_sent) || fired;
+    check[38] = !(run_busy && state == ST_LOAD && fired) || giveup_sent;
+    // The slice manager stays out of a slice while the key-on manager
+    // loads or recovers.
+    check[39] = !(state inside {ST_LOAD, ST_RECOVER})
+                || !(before_decide || after_decide || slice_state == IF_TOKEN);
+    check[40] = !(run_busy || (state inside {ST_LOAD, ST_RECOVER}))
+                || (!u_kon.if_part_hold && !u_kon.if_test_mode);
+    // The slice manager's test mode is on only from RUN to SETTLE.
+    check[42] = !u_kon.if_test_mode || (slice_state inside {IF_RUN, IF_ABORT, IF_SETTLE});
+    // The slice manager holds the partition off from its token wait to its
+    // end.
+    check[43] = !(before_decide || after_decide || slice_state == IF_TOKEN) || u_kon.if_part_hold;
+    // The fence is open in the token wait unless a fence reset has been
+    // seen, and after a slice only its opening keeps the hold-off flag.
+    check[45] = !(slice_state == IF_TOKEN) || !closing_r || u_kon.u_slice.axi_hit_r;
+    check[46] = !u_kon.if_part_hold || before_decide || after_decide || slice_state == IF_TOKEN
+                || !closing_r;
+    // An expiry leaves the watchdog at 0, and in MBIST stops the phase.
+    check[47] = !fired || (u_kon.wdog_left_r == '0);
+    check[48] = !(state == ST_MBIST && fired) || u_kon.mb_stop_r;
+    // Both managers hold a state code of their own.
+    check[44] = (state <= ST_LOAD) && (slice_state <= IF_END);
+    // The key-on manager's test mode is on only in TEST and RELEASE.
+    check[41] = !u_kon.test_mode_r || (state inside {ST_TEST, ST_RELEASE});
   end
 
   // The reach run starts from reset instead and covers the slice paths.
@@ -622,6 +800,26 @@ module kon_bound
       a_decide_in_time :       assert (check[26]);
       a_end_in_time :          assert (check[27]);
       a_cut_held :             assert (check[28]);
+      a_load_out_bound :       assert (check[29]);
+      a_load_start_fenced :    assert (check[30]);
+      a_load_kept_fenced :     assert (check[31]);
+      a_phase_in_grant :       assert (check[32]);
+      a_load_left_limited :    assert (check[33]);
+      a_load_copies_limited :  assert (check[34]);
+      a_load_left_tracks :     assert (check[35]);
+      a_load_grace_tracks :    assert (check[36]);
+      a_giveup_fired :         assert (check[37]);
+      a_fired_giveup :         assert (check[38]);
+      a_load_slice_apart :     assert (check[39]);
+      a_load_slice_quiet :     assert (check[40]);
+      a_test_mode_states :     assert (check[41]);
+      a_slice_test_mode :      assert (check[42]);
+      a_slice_holds :          assert (check[43]);
+      a_state_codes :          assert (check[44]);
+      a_token_fence_open :     assert (check[45]);
+      a_hold_fence_open :      assert (check[46]);
+      a_fired_at_zero :        assert (check[47]);
+      a_fired_stops_phase :    assert (check[48]);
     end
   end
 
@@ -639,6 +837,10 @@ module kon_bound
       c_cut_prst :       cover (slice_state == IF_PRST && slice_cut);
       c_resume_end :     cover (slice_state == IF_WAIT && slice_state_q == IF_RESUME);
       c_verdict_slice :  cover (done && u_kon.u_slice.slices_r != '0);
+      c_verdict_mbist :  cover (done && u_kon.mb_run_r && u_kon.lb_run_r && state_q == ST_PRST);
+      c_run_load :       cover (run_busy && state == ST_PRST && state_q == ST_LOAD);
+      c_verdict_cmd :    cover (done && u_kon.cmd_r && state_q == ST_PRST);
+      c_load_out_quit :  cover (load_out && giveup_sent && load_issued);
     end
   end
 

@@ -19,8 +19,23 @@ module kon_bound_sva
     input logic [ WDOG_W-1:0] i_run_wdog,
     input logic               o_run_start,
     input logic               o_busy,
+    input logic               busy_r,
     input logic               o_done,
-    input logic [        2:0] state_r,
+    input logic [        3:0] state_r,
+    input logic [        1:0] load_kind_r,
+    input logic               giveup_sent_r,
+    input logic               load_issued_r,
+    input logic               mb_stop_r,
+    input logic               test_mode_r,
+    // loads and the MBIST phase
+    input logic               i_axi_ack,
+    input logic               fence_close_cmd,
+    input logic               fence_open_cmd,
+    input logic               o_test_mode,
+    input logic               o_part_rst_n,
+    input logic               o_pwr_req,
+    input logic               o_load_start,
+    input logic               o_phase_start,
     input logic [ WDOG_W-1:0] wdog_left_r,
     input logic               wdog_fired_r,
     input logic [        5:0] grace_r,
@@ -42,11 +57,13 @@ module kon_bound_sva
   localparam int unsigned SPAN_W = AGE_W + 4;
   localparam int unsigned GRACE = 32;
 
-  localparam logic [2:0] ST_FENCE = 3'd1;
-  localparam logic [2:0] ST_TOKEN = 3'd2;
-  localparam logic [2:0] ST_TEST = 3'd3;
-  localparam logic [2:0] ST_RELEASE = 3'd4;
-  localparam logic [2:0] ST_PRST = 3'd5;
+  localparam logic [3:0] ST_FENCE = 4'd1;
+  localparam logic [3:0] ST_TOKEN = 4'd2;
+  localparam logic [3:0] ST_TEST = 4'd3;
+  localparam logic [3:0] ST_RELEASE = 4'd4;
+  localparam logic [3:0] ST_PRST = 4'd5;
+  localparam logic [3:0] ST_MBIST = 4'd8;
+  localparam logic [3:0] ST_LOAD = 4'd9;
 
   typedef logic [AGE_W-1:0] age_t;
   typedef logic [SPAN_W-1:0] span_t;
@@ -109,24 +126,29 @@ module kon_bound_sva
   // ==========================================================================
   span_t wdog_left;
   span_t grace_left;
+  span_t wdog_end;
   span_t finish;
   span_t deadline;
 
   assign wdog_left  = span_t'(wdog_left_r);
   assign grace_left = span_t'(GRACE) - span_t'(grace_r);
+  assign wdog_end   = age + wdog_left + span_t'(GRACE + 3) + hold;
 
   always_comb begin
     unique case (state_r)
-      ST_FENCE, ST_TOKEN: finish = age + wdog_left + run_limit + span_t'(GRACE + 3) + hold;
-      ST_TEST: begin
-        finish = wdog_fired_r ? age + grace_left + span_t'(2) + hold
-                              : age + wdog_left + span_t'(GRACE + 3) + hold;
+      ST_FENCE, ST_TOKEN: finish = wdog_end + run_limit;
+      ST_MBIST, ST_TEST:  finish = wdog_fired_r ? age + grace_left + span_t'(2) + hold : wdog_end;
+      ST_RELEASE:         finish = wdog_fired_r ? age + grace_left + span_t'(1) + hold : wdog_end;
+      ST_PRST:            finish = wdog_fired_r ? age + span_t'(hold_r) + span_t'(1) : wdog_end;
+      ST_LOAD: begin
+        if (!wdog_fired_r) begin
+          finish = wdog_end;
+        end else if (!giveup_sent_r) begin
+          finish = '1;
+        end else begin
+          finish = load_issued_r ? age + grace_left + span_t'(2) + hold : age + span_t'(2) + hold;
+        end
       end
-      ST_RELEASE: begin
-        finish = wdog_fired_r ? age + grace_left + span_t'(1) + hold
-                              : age + wdog_left + span_t'(GRACE + 2) + hold;
-      end
-      ST_PRST: finish = age + span_t'(hold_r) + span_t'(1);
       default: finish = age;
     endcase
   end
@@ -160,14 +182,30 @@ module kon_bound_sva
 
   // lemmas of the proof
   a_busy_run :
-  assert property (armed_r |-> o_busy == (waiting && !o_done));
+  assert property (armed_r |-> busy_r == (waiting && !o_done));
 
   a_busy_states :
-  assert property (armed_r && o_busy |->
-    state_r inside {ST_FENCE, ST_TOKEN, ST_TEST, ST_RELEASE, ST_PRST});
+  assert property (armed_r |-> busy_r ==
+    ((state_r inside {ST_FENCE, ST_TOKEN, ST_MBIST, ST_TEST, ST_RELEASE, ST_PRST})
+     || ((state_r == ST_LOAD) && load_kind_r[1])));
 
   a_fired_leaves :
-  assert property (armed_r && o_busy && (state_r inside {ST_FENCE, ST_TOKEN}) |-> !wdog_fired_r);
+  assert property (armed_r && busy_r && (state_r inside {ST_FENCE, ST_TOKEN}) |-> !wdog_fired_r);
+
+  a_fired_at_zero :
+  assert property (armed_r && wdog_fired_r |-> wdog_left_r == '0);
+
+  a_fired_stops_phase :
+  assert property (armed_r && (state_r == ST_MBIST) && wdog_fired_r |-> mb_stop_r);
+
+  a_giveup_fired :
+  assert property (armed_r && busy_r && (state_r == ST_LOAD) && giveup_sent_r |-> wdog_fired_r);
+
+  a_fired_giveup :
+  assert property (armed_r && busy_r && (state_r == ST_LOAD) && wdog_fired_r |-> giveup_sent_r);
+
+  a_test_mode_states :
+  assert property (armed_r && test_mode_r |-> state_r inside {ST_TEST, ST_RELEASE});
 
   a_grace_stops :
   assert property (armed_r |-> grace_r <= GRACE);
@@ -185,6 +223,46 @@ module kon_bound_sva
 
   a_finish_in_time :
   assert property (armed_r && waiting && !o_done |-> finish <= deadline);
+
+  // ==========================================================================
+  // Repair loads and the MBIST phase
+  // ==========================================================================
+  // A load outside a run ends within START_WDOG + GRACE + 2 cycles of its
+  // first LOAD cycle. A load starts only with the fence acknowledged and
+  // test mode off, and in LOAD the fence is kept closing and the partition
+  // held in reset while the fence acknowledges. The phase starts only
+  // inside the run's grant.
+  logic  load_out;
+  logic  token_r;
+  span_t load_age_r;
+  span_t load_limit_r;
+
+  assign load_out = (state_r == ST_LOAD) && !busy_r;
+
+  always_ff @(posedge i_clk) begin
+    token_r <= o_pwr_req && (token_r || i_pwr_gnt);
+    if (!i_rst_n || !load_out) begin
+      load_age_r   <= span_t'(1);
+      load_limit_r <= span_t'(i_start_wdog);
+    end else begin
+      load_age_r <= load_age_r + span_t'(1);
+    end
+  end
+
+  a_load_out_bound :
+  assert property (armed_r && load_out |-> load_age_r <= load_limit_r + span_t'(GRACE + 2));
+
+  a_load_start_fenced :
+  assert property (armed_r && o_load_start |->
+    (state_r == ST_LOAD) && !o_test_mode && $past(i_axi_ack) && $past(!o_test_mode));
+
+  a_load_kept_fenced :
+  assert property (armed_r && (state_r == ST_LOAD) |->
+    !o_test_mode && (!i_axi_ack || (fence_close_cmd && !fence_open_cmd && !o_part_rst_n)));
+
+  a_phase_in_grant :
+  assert property (armed_r && o_phase_start |->
+    busy_r && (state_r == ST_MBIST) && o_pwr_req && token_r && !o_test_mode);
 
   // ==========================================================================
   // In-field slice hold
@@ -341,7 +419,7 @@ module kon_bound_sva
   end
 
   a_slice_apart :
-  assert property (armed_r && o_busy |-> slice_state_r inside {IF_OFF, IF_END});
+  assert property (armed_r && busy_r |-> slice_state_r inside {IF_OFF, IF_END});
 
   a_slice_decide :
   assert property (armed_r && before_decide |-> slice_age_r < decide_limit);
@@ -409,8 +487,22 @@ bind nsn_kon kon_bound_sva #(
     .i_run_wdog   (i_run_wdog),
     .o_run_start  (run_start_r),
     .o_busy       (o_busy),
+    .busy_r       (busy_r),
     .o_done       (o_done),
     .state_r      (state_r),
+    .load_kind_r  (load_kind_r),
+    .giveup_sent_r(giveup_sent_r),
+    .load_issued_r(load_issued_r),
+    .mb_stop_r    (mb_stop_r),
+    .test_mode_r  (test_mode_r),
+    .i_axi_ack    (fence_ack),
+    .fence_close_cmd(u_fence.i_close),
+    .fence_open_cmd (u_fence.i_open),
+    .o_test_mode  (o_test_mode),
+    .o_part_rst_n (o_part_rst_n),
+    .o_pwr_req    (o_pwr_req),
+    .o_load_start (o_load_start),
+    .o_phase_start(o_phase_start),
     .wdog_left_r  (wdog_left_r),
     .wdog_fired_r (wdog_fired_r),
     .grace_r      (grace_r),

@@ -78,6 +78,25 @@ module tb_kon_bound_sva;
   logic              ic_awvalid;
   logic              ic_awready;
 
+  // memory BIST and repair
+  mb_cfg_t           mb_cfg;
+  logic              rep_load_cmd;
+  logic              rep_read_cmd;
+  logic              len_start;
+  logic              len_done;
+  logic              len_refused;
+  logic              phase_start;
+  logic              mb_abort;
+  logic              phase_done;
+  logic              phase_fail;
+  logic              load_start;
+  logic              load_giveup;
+  logic              load_done;
+  logic              load_ded;
+  logic              loaded;
+  logic              read_start;
+  logic              chain_busy;
+
   always #5 clk = !clk;
 
   // ==========================================================================
@@ -160,6 +179,25 @@ module tb_kon_bound_sva;
       .o_if_pass_rail    (if_pass_rail),
       .o_if_fail_rail    (if_fail_rail),
       .o_if_toggle       (if_toggle),
+      .i_mb_cfg          (mb_cfg),
+      .i_rep_load_cmd    (rep_load_cmd),
+      .i_rep_read_cmd    (rep_read_cmd),
+      .o_len_start       (len_start),
+      .i_len_done        (len_done),
+      .i_len_refused     (len_refused),
+      .o_mb_run_start    (),
+      .o_phase_start     (phase_start),
+      .o_mb_abort        (mb_abort),
+      .i_phase_done      (phase_done),
+      .i_phase_fail      (phase_fail),
+      .o_load_start      (load_start),
+      .o_load_src        (),
+      .o_load_giveup     (load_giveup),
+      .i_load_done       (load_done),
+      .i_load_ded        (load_ded),
+      .i_loaded          (loaded),
+      .o_read_start      (read_start),
+      .i_chain_busy      (chain_busy),
       .i_part_awid     (1'b0),
       .i_part_awaddr   (4'd0),
       .i_part_awlen    (8'd0),
@@ -248,6 +286,19 @@ module tb_kon_bound_sva;
   int unsigned save_rate;
   int unsigned slice_rate;
   int unsigned final_rate;
+  int unsigned len_rate;
+  int unsigned phase_rate;
+  int unsigned load_rate;
+  int unsigned lost_rate;
+  int unsigned mb_phases = 0;
+  int unsigned run_loads = 0;
+  int unsigned out_quits = 0;
+  int unsigned cmd_verdicts = 0;
+  logic        len_busy_r;
+  logic        phase_busy_r;
+  logic        load_busy_r;
+  int unsigned read_left;
+  logic [3:0]  kon_state_q;
   logic        ifs_run_r;
   logic        ifs_abort_r;
   logic        aw_stuck;
@@ -314,6 +365,86 @@ module tb_kon_bound_sva;
       seq_running_r <= 1'b1;
     end else if (seq_done) begin
       seq_running_r <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Memory BIST side
+  // ==========================================================================
+  // The run length check, the phase and the loads answer after a random
+  // wait, late or never. A load sets the loaded flag when it finishes or is
+  // given up, a readout holds the chain for a few cycles, and the flag falls
+  // at random as on a repair reset.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      len_busy_r   <= 1'b0;
+      phase_busy_r <= 1'b0;
+      load_busy_r  <= 1'b0;
+      len_done     <= 1'b0;
+      len_refused  <= 1'b0;
+      phase_done   <= 1'b0;
+      phase_fail   <= 1'b0;
+      load_done    <= 1'b0;
+      load_ded     <= 1'b0;
+      read_left    <= 0;
+    end else begin
+      len_done   <= 1'b0;
+      phase_done <= 1'b0;
+      load_done  <= 1'b0;
+      if (len_start) begin
+        len_busy_r <= 1'b1;
+      end else if (len_busy_r && chance(len_rate)) begin
+        len_busy_r  <= 1'b0;
+        len_done    <= 1'b1;
+        len_refused <= chance(10);
+      end
+      if (phase_start) begin
+        phase_busy_r <= 1'b1;
+      end else if (phase_busy_r && (chance(phase_rate) || (mb_abort && chance(50)))) begin
+        phase_busy_r <= 1'b0;
+        phase_done   <= 1'b1;
+        phase_fail   <= chance(10);
+      end
+      if (load_start) begin
+        load_busy_r <= 1'b1;
+      end else if (load_busy_r && (chance(load_rate) || load_giveup)) begin
+        load_busy_r <= 1'b0;
+        load_done   <= 1'b1;
+        load_ded    <= chance(5);
+      end
+      if (read_start) begin
+        read_left <= $urandom_range(4, 40);
+      end else if (read_left != 0) begin
+        read_left <= read_left - 1;
+      end
+    end
+  end
+
+  assign chain_busy = load_busy_r || (read_left != 0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loaded <= 1'b0;
+    end else if (chance(lost_rate) && chance(5)) begin
+      loaded <= 1'b0;
+    end else if (load_done) begin
+      loaded <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    kon_state_q <= u_kon.state_r;
+    if (rst_n && phase_start) begin
+      mb_phases <= mb_phases + 1;
+    end
+    if (rst_n && u_kon.busy_r && (kon_state_q == 4'd9) && (u_kon.state_r == 4'd5)) begin
+      run_loads <= run_loads + 1;
+    end
+    if (rst_n && !u_kon.busy_r && load_giveup) begin
+      out_quits <= out_quits + 1;
+    end
+    if (rst_n && done && !done_q && u_kon.cmd_r) begin
+      cmd_verdicts <= cmd_verdicts + 1;
     end
   end
 
@@ -416,10 +547,18 @@ module tb_kon_bound_sva;
     save_rate     = ($urandom_range(0, 5) == 0) ? 0 : $urandom_range(1, 40);
     slice_rate    = ($urandom_range(0, 5) == 0) ? 0 : $urandom_range(1, 10);
     final_rate    = $urandom_range(0, 30);
+    len_rate      = ($urandom_range(0, 5) == 0) ? 0 : $urandom_range(5, 60);
+    phase_rate    = ($urandom_range(0, 4) == 0) ? 0 : $urandom_range(1, 20);
+    load_rate     = ($urandom_range(0, 4) == 0) ? 0 : $urandom_range(1, 30);
+    lost_rate     = ($urandom_range(0, 2) == 0) ? $urandom_range(1, 10) : 0;
+    mb_cfg         = '0;
+    mb_cfg.content = mb_content_e'($urandom_range(0, 2));
+    mb_cfg.rep_src = rep_src_e'($urandom_range(0, 3));
   endtask
 
   initial begin
     int unsigned waited;
+    int unsigned quiet;
 
     rst_n        = 1'b0;
     axi_rst_n    = 1'b0;
@@ -437,6 +576,8 @@ module tb_kon_bound_sva;
     golden_en    = 1'b0;
     if_cfg       = '0;
     if_enable    = 1'b0;
+    rep_load_cmd = 1'b0;
+    rep_read_cmd = 1'b0;
     pick_environment();
     step(4);
     rst_n     = 1'b1;
@@ -444,6 +585,12 @@ module tb_kon_bound_sva;
     step(8);
 
     for (int r = 0; r < RUNS; r++) begin
+      // the register bank takes the limits only after a cycle without busy
+      quiet = 0;
+      while (quiet < 2) begin
+        quiet = busy ? 0 : quiet + 1;
+        step(1);
+      end
       pick_environment();
       start_wdog          = 32'($urandom_range(0, 60));
       run_wdog            = 32'($urandom_range(0, 200));
@@ -457,11 +604,24 @@ module tb_kon_bound_sva;
       end
       step($urandom_range(1, 4));
 
-      // start from a register write, the safety manager or the TAP
+      // a readout now and then, which a start waits for
+      if ($urandom_range(0, 7) == 0) begin
+        rep_read_cmd = 1'b1;
+        step(1);
+        rep_read_cmd = 1'b0;
+        step($urandom_range(0, 3));
+      end
+
+      // start from a register write, the safety manager, the TAP or a load
+      // command
       case ($urandom_range(
-          0, 2
+          0, 3
       ))
         0: begin
+          // an APB start is refused while the block shows busy
+          while (busy) begin
+            step(1);
+          end
           reg_start = 1'b1;
           step(1);
           reg_start = 1'b0;
@@ -472,10 +632,15 @@ module tb_kon_bound_sva;
           sm_start = 1'b1;
           step(4);
         end
-        default: begin
+        2: begin
           tap_start = 1'b1;
           step(1);
           tap_start = 1'b0;
+        end
+        default: begin
+          rep_load_cmd = 1'b1;
+          step(1);
+          rep_load_cmd = 1'b0;
         end
       endcase
 
@@ -588,8 +753,12 @@ module tb_kon_bound_sva;
              RUNS, verdicts, if_runs, if_slices, if_holds, if_cuts, cycles);
     $display("slice decisions %0d, forced ends %0d, abort grace ends %0d",
              if_decisions, if_forced, if_graced);
+    $display("MBIST phases %0d, loads in runs %0d, loads outside runs given up %0d, load commands %0d",
+             mb_phases, run_loads, out_quits, cmd_verdicts);
     if (verdicts < RUNS * 9 / 10 || if_runs != IF_RUNS) begin
       $error("FAIL: too few verdicts");
+    end else if (mb_phases < 20 || run_loads < 5 || out_quits == 0 || cmd_verdicts < 10) begin
+      $error("FAIL: too few MBIST phases, loads or load commands");
     end else if (if_decisions < 100 || if_forced == 0 || if_graced == 0) begin
       $error("FAIL: too few slice decisions, forced ends or abort grace ends");
     end else begin

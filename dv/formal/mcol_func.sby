@@ -1,0 +1,19 @@
+# ============================================================================
+# mcol_func.sby : collar port over a repaired row and IO, one-port memory
+# ============================================================================
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang --top mcol_func nsn_pkg.sv nsn_bira.sv nsn_mcol.sv mcol_func.sv
+prep -top mcol_func
+
+[files]
+../../rtl/nsn_pkg.sv
+../../rtl/nsn_bira.sv
+../../rtl/nsn_mcol.sv
+mcol_func.sv
