@@ -5,6 +5,7 @@
 NETSIM_OUT     ?= $(BUILD)/netsim
 NETSIM_TEST    ?= keyon_n2
 NETSIM_IF_TEST ?= if_slices_n2
+NETSIM_MB_TEST ?= mb_rep1
 NETSIM_NETLIST ?= $(SYNTH_OUT)/nsn_top_syn.v
 NETSIM_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
 NETSIM_CONTROLS := 30
@@ -12,23 +13,31 @@ NETSIM_CONTROLS := 30
 # The save buffer macros run on the testbench's model, never on the PDK's
 NETSIM_MACROS   = $(ROOT)/rtl/nsn_ram_bank.sv $(TB_DIR)/tb_fakeram.sv
 
+# The collars of the testbench partition stay RTL and need the package
+NETSIM_PKGS     = $(ROOT)/rtl/nsn_pkg.sv
+
 # The kit's cell models take their delayed inputs from the timing checks,
 # which -nospecify ties straight to the pins. Every flop starts at x.
 NETSIM_RUN      = poppy sim --timescale 1ps/1ps -nospecify --build-threads $(TB_JOBS) --seed $(TB_SEED)
 
-.PHONY: netlist-sim netlist-keyon netlist-infield netlist-reset
+.PHONY: netlist-sim netlist-keyon netlist-infield netlist-mbist netlist-reset
 
-netlist-sim: netlist-keyon netlist-infield netlist-reset
+netlist-sim: netlist-keyon netlist-infield netlist-mbist netlist-reset
 
 # An in-field session on the netlist, save and restore through the macro
 # model, in the same testbench build
 netlist-infield: netlist-keyon
 	@$(MAKE) --no-print-directory netlist-keyon NETSIM_TEST=$(NETSIM_IF_TEST)
 
+# A memory BIST run with soft repair through the RTL collars of the
+# testbench partition, in the same testbench build
+netlist-mbist: netlist-keyon
+	@$(MAKE) --no-print-directory netlist-keyon NETSIM_TEST=$(NETSIM_MB_TEST)
+
 NETSIM_RTL      := $(addprefix $(ROOT)/,$(shell sed -e 's/\#.*//' $(ROOT)/rtl/nsn.f))
 
 $(NETSIM_NETLIST): $(NETSIM_RTL) $(ROOT)/syn/nsn_top.sdc $(ROOT)/tools/synth.tcl
-	$(MAKE) --no-print-directory synth SYNTH_THREADS=$(PNR_CORES)
+	$(MAKE) --no-print-directory synth-nsn_top SYNTH_THREADS=$(PNR_CORES)
 
 $(NETSIM_OUT)/cells.f: $(ROOT)/tools/netlist_sim.mk
 	@test -n "$$FLOW_HOME" || { echo "netlist-sim: FLOW_HOME is not set"; exit 1; }
@@ -48,7 +57,7 @@ netlist-keyon: $(NETSIM_NETLIST) $(NETSIM_OUT)/cells.f
 	@$(MAKE) --no-print-directory $(FIXTURE_OUT)/cut_scan.v $(call tb_case_files,$(NETSIM_TEST))
 	@{ echo "+define+NSN_NETLIST"; echo "+incdir+$(TB_DIR)"; echo "+incdir+$(FIXTURE_OUT)"; \
 	  echo $(NETSIM_NETLIST); cat $(NETSIM_OUT)/cells.f; \
-	  for f in $(NETSIM_MACROS) $(TB_CUT_SRCS) $(NETSIM_TB_SRCS); do echo $$f; done; } \
+	  for f in $(NETSIM_PKGS) $(NETSIM_MACROS) $(TB_CUT_SRCS) $(NETSIM_TB_SRCS); do echo $$f; done; } \
 	  > $(NETSIM_OUT)/keyon_files.f
 	@start=$$(date +%s); \
 	$(TB_DIR)/run_test.sh $(NETSIM_TEST) $(NETSIM_OUT)/$(NETSIM_TEST)/sim.log -- \

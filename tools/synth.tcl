@@ -2,15 +2,17 @@
 # synth.tcl : gatesyn script for a shipped build at the slow corner
 # ============================================================================
 #
-# Usage: gatesyn tools/synth.tcl ROOT OUT_DIR THREADS FILE_LIST [TOP]
+# Usage: gatesyn tools/synth.tcl ROOT OUT_DIR THREADS FILE_LIST [TOP [NAME=VALUE ..]]
 
 lassign $argv root out threads file_list top
+set parameters [lrange $argv 5 end]
 if {$top eq ""} {
   set top nsn_top
 }
 set reset_inputs [dict get {
-  nsn_top     {i_rst_n i_axi_rst_n i_trst_n}
+  nsn_top     {i_rst_n i_axi_rst_n i_trst_n i_rep_rst_n}
   nsn_pwr_arb {i_rst_n}
+  nsn_mcol    {i_rst_n}
 } $top]
 
 # Save buffer banks, four 256 x 128 macros for SAVE_DEPTH 1024
@@ -18,6 +20,7 @@ set macro_cell fakeram_256x128
 set macro_count [dict get {
   nsn_top     4
   nsn_pwr_arb 0
+  nsn_mcol    0
 } $top]
 
 if {![info exists env(FLOW_HOME)] || $env(FLOW_HOME) eq ""} {
@@ -64,7 +67,15 @@ foreach line [split [read $list] "\n"] {
 }
 close $list
 
-read_rtl -top $top -ignore_assertions {*}$files
+set overrides {}
+foreach parameter $parameters {
+  if {![regexp {^[A-Z_0-9]+=[0-9]+$} $parameter]} {
+    error "synth.tcl: parameter '$parameter' is not NAME=VALUE"
+  }
+  lappend overrides -parameter $parameter
+}
+
+read_rtl -top $top -ignore_assertions {*}$overrides {*}$files
 set_reset_inputs $reset_inputs
 
 # ============================================================================
@@ -172,6 +183,50 @@ if {$macro_count > 0} {
   report_checks -from $macro_pins -digits 1 > $out/macro_paths.rpt
   report_checks -to $macro_pins -digits 1 >> $out/macro_paths.rpt
 }
+
+# Worst path of each named group, one line each in groups.rpt and in full
+# in group_paths.rpt. A group without a timed path stops the run.
+set groups {}
+if {$top eq "nsn_mcol"} {
+  set bira [get_cells -hierarchical u_bira/*]
+  set orders [get_cells -hierarchical u_bira/g_order*]
+  set repair [get_cells -hierarchical {row_valid_r* row_addr_r* col_valid_r* col_io_r*}]
+  set groups [list \
+    "functional row remap" \
+      [list -from [get_ports {i_f_waddr* i_f_raddr*}] \
+        -to [get_ports {o_m_waddr* o_m_raddr*}]] \
+    "functional write steering" \
+      [list -from [get_ports i_f_wdata*] -to [get_ports o_m_wdata*]] \
+    "functional read steering" \
+      [list -from [get_ports i_m_rdata*] -to [get_ports o_f_rdata*]] \
+    "repair register to memory" \
+      [list -from $repair -to [get_ports o_m_*]] \
+    "compare into analyzer" \
+      [list -from [get_cells -hierarchical c_diff_r*] -to $bira] \
+    "analyzer order loop" [list -from $orders -to $orders] \
+    "analyzer to repair register" [list -from $bira -to $repair]]
+} elseif {$top eq "nsn_top"} {
+  set engine [get_cells -hierarchical u_mbist/*]
+  set groups [list \
+    "into memory BIST engine" [list -to $engine] \
+    "out of memory BIST engine" [list -from $engine]]
+}
+
+set summary [open $out/groups.rpt w]
+file delete $out/group_paths.rpt
+foreach {name selection} $groups {
+  report_checks {*}$selection -format end -digits 1 > $out/group_end.tmp
+  set channel [open $out/group_end.tmp r]
+  set line [gets $channel]
+  close $channel
+  file delete $out/group_end.tmp
+  if {![regexp {^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)$} $line -> end slack start]} {
+    error "synth.tcl: no timed path in group '$name'"
+  }
+  puts $summary [format "%-28s %8s ps, %s to %s" $name $slack $start $end]
+  report_checks {*}$selection -digits 1 >> $out/group_paths.rpt
+}
+close $summary
 
 # Macro count and area, a part of the total area
 set macro_area 0.0
