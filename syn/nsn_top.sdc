@@ -90,6 +90,7 @@ set_false_path -from $jtag_reset_in -to $sync_first
 # a cycle, so a late release only delays the synchronized reset by a cycle.
 # The synchronized reset itself is an ordinary i_clk path and stays timed.
 # The cell pattern matches the stages of every synchronizer, but only the
-# two reset synchronizers are reached from these ports, so only they are cut.
+# three reset synchronizers are reached from these ports, so only they are
+# cut. The repair reset is the partition's power-on reset.
 set reset_sync [get_cells -hierarchical {*meta_r* *sync_r*}]
-set_false_path -from [get_ports {i_rst_n i_axi_rst_n}] -to $reset_sync
+set_false_path -from [get_ports {i_rst_n i_axi_rst_n i_rep_rst_n}] -to $reset_sync
