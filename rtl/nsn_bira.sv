@@ -125,33 +125,64 @@ module nsn_bira
   // for every order.
   typedef logic [CANDS-1:0][REP_IO_W-1:0] cand_list_t;
 
+  // Counts inside the tree are thermometer codes, bit i set for a count
+  // above i. A binary count needs an adder and a compare at every level,
+  // which does not fit the cycle in a tree of 256 leaves.
+  typedef logic [CANDS-1:0] therm_t;
+
   function automatic void lowest_ios(input logic [IOS-1:0] ios, output logic [CAND_CNT_W-1:0] count,
                                      output cand_list_t list);
-    logic        [CAND_CNT_W-1:0] node_count[2*LEAVES];
-    cand_list_t                   node_list [2*LEAVES];
-    int unsigned                  sum;
+    therm_t     node_count [2*LEAVES];
+    cand_list_t node_list  [2*LEAVES];
+    therm_t     left;
+    therm_t     right;
+    therm_t     left_below;
+    logic       left_full;
 
     for (int unsigned p = 0; p < LEAVES; p++) begin
-      node_count[LEAVES+p] = (p < IOS) ? CAND_CNT_W'(ios[p]) : '0;
-      node_list[LEAVES+p] = '0;
-      node_list[LEAVES+p][0] = REP_IO_W'(p);
+      node_count[LEAVES+p]    = '0;
+      node_count[LEAVES+p][0] = (p < IOS) ? ios[p] : 1'b0;
+      node_list[LEAVES+p]     = '0;
+      node_list[LEAVES+p][0]  = REP_IO_W'(p);
     end
 
     for (int unsigned n = LEAVES - 1; n >= 1; n--) begin
-      sum           = int'(node_count[2*n]) + int'(node_count[2*n+1]);
-      node_count[n] = (sum > CANDS) ? CAND_CNT_W'(CANDS) : CAND_CNT_W'(sum);
-      node_list[n]  = '0;
+      left  = node_count[2*n];
+      right = node_count[2*n+1];
+
+      // Saturating sum
+      for (int unsigned i = 0; i < CANDS; i++) begin
+        node_count[n][i] = left[i] | right[i];
+        for (int unsigned a = 0; a < i; a++) begin
+          node_count[n][i] = node_count[n][i] | (left[a] & right[i-1-a]);
+        end
+      end
+
+      // Left entries first, then the right ones. The left count is exactly
+      // low for left_below[low], and CANDS for left_full.
+      left_below[0] = !left[0];
+      for (int unsigned low = 1; low < CANDS; low++) begin
+        left_below[low] = left[low-1] & !left[low];
+      end
+      left_full = left[CANDS-1];
+
+      // The selects are one-hot, so the choice is an AND-OR
       for (int unsigned k = 0; k < CANDS; k++) begin
-        for (int unsigned low = 0; low <= CANDS; low++) begin
-          if (int'(node_count[2*n]) == low) begin
-            node_list[n][k] = (k < low) ? node_list[2*n][k] : node_list[2*n+1][k-low];
-          end
+        node_list[n][k] = {REP_IO_W{left_full}} & node_list[2*n][k];
+        for (int unsigned low = 0; low < CANDS; low++) begin
+          node_list[n][k] |= {REP_IO_W{left_below[low]}} &
+              ((k < low) ? node_list[2*n][k] : node_list[2*n+1][k-low]);
         end
       end
     end
 
-    count = node_count[1];
-    list  = node_list[1];
+    count = '0;
+    for (int unsigned i = 0; i < CANDS; i++) begin
+      if (node_count[1][i]) begin
+        count = CAND_CNT_W'(i + 1);
+      end
+    end
+    list = node_list[1];
   endfunction
 
   // ==========================================================================

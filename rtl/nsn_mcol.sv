@@ -355,9 +355,13 @@ module nsn_mcol
   logic                   c_select_r;
   logic                   c_clear_r;
   logic       [ROW_W-1:0] c_row_r;
-  logic                   c_pattern_r;
-  logic                   c_alternate_r;
-  phys_word_t             c_rdata_r;
+  phys_word_t             c_diff_r;
+  phys_word_t             b_expected;
+
+  // The read data is compared as it is registered, to keep the pattern's
+  // fan-out to every IO off the analyzer's input tree. A marked read
+  // expects the inverse of the written data.
+  assign b_expected = pattern_word(b_pattern_r ^ b_mark_r, b_alternate_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -387,9 +391,7 @@ module nsn_mcol
       c_select_r    <= 1'b0;
       c_clear_r     <= 1'b0;
       c_row_r       <= '0;
-      c_pattern_r   <= 1'b0;
-      c_alternate_r <= 1'b0;
-      c_rdata_r     <= '0;
+      c_diff_r      <= '0;
     end else if (!i_test_mode) begin
       steer_r       <= i_mb_en;
       a_access_r    <= i_mb_en && i_mb_valid && in_range;
@@ -419,10 +421,8 @@ module nsn_mcol
       c_select_r    <= b_select_r;
       c_clear_r     <= b_clear_r;
       c_row_r       <= b_row_r;
-      c_pattern_r   <= b_pattern_r;
-      c_alternate_r <= b_alternate_r;
       if (b_read_r) begin
-        c_rdata_r <= i_m_rdata;
+        c_diff_r <= i_m_rdata ^ b_expected;
       end
     end
   end
@@ -444,7 +444,6 @@ module nsn_mcol
   // ==========================================================================
   // Compare, cycle t + 3
   // ==========================================================================
-  phys_word_t expected;
   phys_word_t mismatch;
   logic       read_fail;
   logic       query_flag;
@@ -452,9 +451,7 @@ module nsn_mcol
   logic       fail_r;
   logic       fail_seen_r;
 
-  // A marked read expects the inverse of the written data
-  assign expected   = pattern_word(c_pattern_r ^ c_mark_r, c_alternate_r);
-  assign mismatch   = (c_rdata_r ^ expected) & in_use_r;
+  assign mismatch   = c_diff_r & in_use_r;
   assign read_fail  = c_read_r && (|mismatch);
   assign any_entry  = (|row_valid_r) || (|col_valid_r);
   assign query_flag = c_select_r ? no_solution : any_entry;
