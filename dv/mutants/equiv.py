@@ -15,6 +15,7 @@ Usage: equiv.py ROW [--build FOLDER]
 
 import argparse
 import json
+import re
 import shutil
 import subprocess
 import sys
@@ -36,6 +37,14 @@ PROOFS = {
         # entered from the decision, which writes it. Codes: 11 IF_RESUME,
         # 12 IF_PRST, 0 FIN_DONE.
         "invariant": "(gold_state_r != 4'd12) && !((gold_state_r == 4'd11) && (gold_skip_r == 2'd0))",
+    },
+    # The default of the local flag is overwritten before every read, so no
+    # register may differ. Proved at the default sizes.
+    "M44": {
+        "files": ["nsn_pkg.sv", "nsn_bira.sv"],
+        "top": "nsn_bira",
+        "free": [],
+        "invariant": "1'b1",
     },
 }
 
@@ -61,31 +70,38 @@ def ports(folder, unit):
     return {name: (port["direction"], len(port["bits"])) for name, port in gold.items()}
 
 
+def name(text):
+    # Registers inside generate blocks carry dots and brackets in their names
+    return text if re.fullmatch(r"[A-Za-z_][A-Za-z0-9_$]*", text) else f"\\{text} "
+
+
 def miter(folder, unit, port_list):
     inputs = [(n, w) for n, (d, w) in port_list.items() if d == "input"]
     outputs = [(n, w) for n, (d, w) in port_list.items() if d == "output"]
     body = ["module miter ("]
-    body.append(",\n".join(f"    input wire [{w - 1}:0] {n}" for n, w in inputs))
+    body.append(",\n".join(f"    input wire [{w - 1}:0] {name(n)}" for n, w in inputs))
     body.append(");")
     for side in ("gold", "gate"):
-        for name, width in outputs:
-            body.append(f"  wire [{width - 1}:0] {side}_{name};")
+        for port, width in outputs:
+            body.append(f"  wire [{width - 1}:0] {name(side + '_' + port)};")
     for side in ("gold", "gate"):
-        conns = [f".{n}({n})" for n, _ in inputs] + [f".{n}({side}_{n})" for n, _ in outputs]
+        conns = [f".{name(n)}({name(n)})" for n, _ in inputs] + \
+                [f".{name(n)}({name(side + '_' + n)})" for n, _ in outputs]
         body.append(f"  unit_{side} u_{side} (\n    " + ",\n    ".join(conns) + "\n  );")
 
     body.append("  reg first = 1'b1;")
     body.append("  always @(posedge i_clk) first <= 1'b0;")
     body.append("  always @* begin")
     body.append("    if (first) begin")
-    for name, _ in outputs:
-        body.append(f"      assume (gold_{name} == gate_{name});")
+    for port, _ in outputs:
+        body.append(f"      assume ({name('gold_' + port)} == {name('gate_' + port)});")
     body.append("    end")
-    for name, _ in outputs:
-        if name in unit["free"]:
-            body.append(f"    if (gold_{name} != gate_{name}) assert ({unit['invariant']});")
+    for port, _ in outputs:
+        differ = f"{name('gold_' + port)} != {name('gate_' + port)}"
+        if port in unit["free"]:
+            body.append(f"    if ({differ}) assert ({unit['invariant']});")
         else:
-            body.append(f"    assert (gold_{name} == gate_{name});")
+            body.append(f"    assert (!({differ}));")
     body.append("  end")
     body.append("endmodule")
     (folder / "miter.v").write_text("\n".join(body) + "\n")

@@ -1041,6 +1041,103 @@ module tb_nsn_kon_mb;
     end
   endtask
 
+  // The chain samples the readout start on the first edge after a block
+  // reset, so it is checked at the rising edges, where the negedge monitors
+  // cannot see it.
+  task automatic reset_no_readout_case();
+    begin_case("block reset, no readout without a command");
+    rst_n <= 1'b0;
+    step(3);
+    rst_n <= 1'b1;
+    repeat (20) begin
+      @(posedge clk);
+      if (rst_n && read_start) begin
+        fail("readout start without a read command");
+      end
+    end
+    step();
+    wait_state(ST_IDLE, 500);
+    step(5);
+    expect_count("readouts", n_read, 0);
+  endtask
+
+  // The start watchdog expires in the first PRST cycle of an aborted run
+  // while the flag is clear and loads hang. The verdict follows the hold
+  // without a load, and the lost-repair load closes the fence again.
+  task automatic expiry_entering_prst_case();
+    int unsigned n;
+
+    begin_case("watchdog expiry as the run enters PRST, flag clear");
+    desc_delay = 200;
+    start_wdog = 32'd40;
+    load_hang  = 1'b1;
+    sm_start_edge();
+    rep_reset();
+    n = 0;
+    while (!(state == 4'(ST_FENCE) && u_dut.fence_ack && (u_dut.wdog_left_r == 1)) && n < 100) begin
+      step();
+      n++;
+    end
+    pulse_reg_abort();
+    if (state != 4'(ST_PRST) || !u_dut.wdog_expiry || loaded) begin
+      fail("watchdog expiry not in the first PRST cycle with the flag clear");
+    end
+    wait_state(ST_DONE, PRST_CYCLES + 4);
+    if (!done || n_load != 0) begin
+      fail("no verdict after the hold, or a load inside the run");
+    end
+    wait_state(ST_LOAD, 100);
+    wait_state(ST_RECOVER, 200);
+    wait_done();
+    expect_path(" 1 5 6 9 7 6");
+    expect_count("loads", n_load, 1);
+    expect_count("give-ups", n_giveup, 1);
+    expect_load_held(SRC_OTP);
+    expect_verdict(RSN_REP_LOAD);
+    if (!loaded) begin
+      fail("flag clear after the lost-repair load");
+    end
+  endtask
+
+  // A load outside a run given up before it started, because the fence
+  // never drained, leaves the flag set, so the kept start is taken at once.
+  task automatic giveup_before_load_case();
+    int unsigned n;
+
+    begin_case("give-up before the load started, start kept");
+    start_wdog = 32'd300;
+    hold_read  = 1'b1;
+    fork
+      send_read();
+    join_none
+    step(10);
+    rep_reset();
+    wait_state(ST_LOAD, 10);
+    step(20);
+    pulse_tap_start(1'b0);
+    n = 0;
+    while (t_giveup < 0 && n < 1_000) begin
+      step();
+      n++;
+    end
+    if (t_first_run_start >= 0 || n_load != 0) begin
+      fail("start taken or load started before the give-up");
+    end
+    hold_read = 1'b0;
+    wait_state(ST_FENCE, 10);
+    wait_done();
+    expect_verdict(RSN_NONE);
+    expect_path(" 9 6 1 2 3 4 5 6");
+    expect_count("loads", n_load, 0);
+    expect_count("give-ups", n_giveup, 1);
+    if (source != SRC_TAP || !loaded) begin
+      fail("kept TAP start not taken, or the flag clear");
+    end
+    if (t_first_run_start - t_giveup > 4) begin
+      fail($sformatf("kept start at %0d, give-up at %0d", t_first_run_start, t_giveup));
+    end
+  endtask
+
   // ==========================================================================
   // Test sequence
   // ==========================================================================
@@ -1591,6 +1688,9 @@ module tb_nsn_kon_mb;
     if (!loaded || done) begin
       fail("flag clear or a verdict after the reload");
     end
+    reset_no_readout_case();
+    expiry_entering_prst_case();
+    giveup_before_load_case();
 
     if (errors != 0) begin
       $fatal(1, "FAIL tb_nsn_kon_mb: %0d errors", errors);

@@ -1032,6 +1032,113 @@ module tb_nsn_mbist_run
     end
   endtask
 
+  // A give-up that finds no load in the chain sets LOADED and REP_TIMEOUT
+  // and moves nothing, also during a readout. One that comes with the done
+  // of a finished load is no timeout.
+  task automatic giveup_no_load_case(string name);
+    int shifts_before;
+    int updates_before;
+    int fetches_before;
+    int start_cycle;
+    bit done_seen;
+    bit moved;
+
+    rep_rst_n = 1'b0;
+    tick(2);
+    rep_rst_n = 1'b1;
+    tick();
+    check(!loaded && !st_rep_timeout, $sformatf("%s: flags set after the reset", name));
+    shifts_before  = shifts_seen;
+    updates_before = updates_seen;
+    fetches_before = fetches_seen;
+    pulse(load_giveup);
+    check(loaded, $sformatf("%s: LOADED not set by an idle give-up", name));
+    check(st_rep_timeout, $sformatf("%s: REP_TIMEOUT not set by an idle give-up", name));
+    done_seen = 0;
+    repeat (5) begin
+      done_seen |= load_done;
+      check(!chain_busy, $sformatf("%s: chain busy after an idle give-up", name));
+      tick();
+    end
+    check(!done_seen, $sformatf("%s: load done without a load", name));
+    moved = (shifts_seen != shifts_before) || (updates_seen != updates_before);
+    moved |= (fetches_seen != fetches_before);
+    check(!moved, $sformatf("%s: chain moved", name));
+
+    // during a readout
+    rep_rst_n = 1'b0;
+    tick(2);
+    rep_rst_n = 1'b1;
+    tick();
+    shifts_before = shifts_seen;
+    pulse(read_start);
+    start_cycle = cycle;
+    tick(5);
+    pulse(load_giveup);
+    check(loaded && st_rep_timeout, $sformatf("%s: flags not set by a give-up in a readout", name));
+    while (!st_read_done && (cycle - start_cycle < 10_000)) tick();
+    tick();
+    check(st_read_done && !chain_busy, $sformatf("%s: readout did not end", name));
+    check(shifts_seen - shifts_before == CHAIN_LEN, $sformatf("%s: readout cut", name));
+    check(updates_seen == updates_before, $sformatf("%s: update in a readout", name));
+
+    // with the done of a window load
+    status_w1c = 3'b010;
+    tick();
+    status_w1c = '0;
+    load_src   = 2'd2;
+    pulse(load_start);
+    start_cycle = cycle;
+    while (!load_done && (cycle - start_cycle < 10_000)) tick();
+    check(load_done, $sformatf("%s: no load done", name));
+    pulse(load_giveup);
+    tick();
+    check(loaded && !st_rep_timeout, $sformatf("%s: REP_TIMEOUT set after a finished load", name));
+  endtask
+
+  // A repair reset during the fetch, before the first shift, leaves the
+  // load valid. A give-up after a reset in the shift still sets LOADED.
+  task automatic reset_before_shift_case(string name);
+    logic [63:0] want          [NUM_MEMS];
+    int          start_cycle;
+    int          shifts_before;
+
+    for (int k = 0; k < NUM_MEMS; k++) want[k] = otp_ded[k] ? '0 : otp_rec[k];
+    otp_hang = 1;
+    load_src = 2'd1;
+    pulse(load_start);
+    start_cycle = cycle;
+    tick(10);
+    rep_rst_n = 1'b0;
+    tick(2);
+    rep_rst_n = 1'b1;
+    tick(5);
+    check(!loaded, $sformatf("%s: LOADED set during the fetch", name));
+    otp_hang = 0;
+    while (!load_done && (cycle - start_cycle < 10_000)) tick();
+    tick();
+    check(loaded, $sformatf("%s: LOADED clear after a reset in the fetch", name));
+    for (int k = 0; k < NUM_MEMS; k++) begin
+      check(rep_reg[k] == (want[k] & FIELD_MASK), $sformatf(
+            "%s: collar %0d repair %h, expected %h", name, k, rep_reg[k], want[k] & FIELD_MASK));
+    end
+
+    // give-up after a reset in the shift
+    shifts_before = shifts_seen;
+    load_src      = 2'd2;
+    pulse(load_start);
+    while (shifts_seen < shifts_before + 5) tick();
+    rep_rst_n = 1'b0;
+    tick(2);
+    rep_rst_n = 1'b1;
+    tick(3);
+    check(!loaded, $sformatf("%s: LOADED survived the repair reset", name));
+    pulse(load_giveup);
+    tick(3);
+    check(loaded && st_rep_timeout, $sformatf("%s: flags not set by the give-up", name));
+    check(!chain_busy, $sformatf("%s: chain busy after the give-up", name));
+  endtask
+
   task automatic write_window(int k, logic [63:0] value);
     for (int half = 0; half < 2; half++) begin
       win_we    = 1'b1;
@@ -1081,6 +1188,28 @@ module tb_nsn_mbist_run
     check(len_refused == (want_long || no_write), $sformatf("%s: refused %0b", name, len_refused));
     tick();
     check(len_refused == (want_long || no_write), $sformatf("%s: refused not held", name));
+  endtask
+
+  // A run start alone, as for a run refused at the descriptor check, clears
+  // the results of the last run
+  task automatic run_start_clear_case(string name);
+    check((cycles != '0) && st_collar_fail, $sformatf(
+          "%s: no results of the last run to clear", name));
+    pulse(run_start);
+    tick();
+    check(cycles == '0, $sformatf("%s: MB_CYCLES %0d after the run start", name, cycles));
+    check(first == '0, $sformatf("%s: first fail %p kept", name, first));
+    check(!st_collar_fail, $sformatf("%s: COLLAR_FAIL kept", name));
+    for (int k = 0; k < MAX_MEMS; k++) begin
+      check(mem_status[k] == MEM_NOT_TESTED, $sformatf(
+            "%s: memory %0d status %s kept", name, k, status_name(mem_status[k])));
+    end
+  endtask
+
+  // SOFT_SEEN is set only by a soft-repaired memory, so it stays clear over
+  // runs without one
+  task automatic soft_seen_quiet_case(string name);
+    check(!st_soft_seen, $sformatf("%s: SOFT_SEEN set", name));
   endtask
 
   // ==========================================================================
@@ -1171,6 +1300,8 @@ module tb_nsn_mbist_run
     load("repair reset in the load", 2, 0, 0, 1);
     check(!st_rep_timeout, "REP_TIMEOUT survived the repair reset");
     load("load after the repair reset", 2);
+    giveup_no_load_case("give-up with no load in the chain");
+    reset_before_shift_case("repair reset before the shift");
 
     // ------------------------------------------------------------------
     // Run length
@@ -1248,6 +1379,7 @@ module tb_nsn_mbist_run
     run_phase("faults, soft repair off", c);
     check(mem_status[0] == MEM_FAIL_REPAIR, "faults, soft repair off: memory 0 not repairable");
     check(mem_status[NUM_MEMS-1] == MEM_UNREPAIR, "faults, soft repair off: last not unrepairable");
+    soft_seen_quiet_case("faults, soft repair off");
 
     // Same faults with soft repair, a fuse repair in use and a bad spare
     model_clear();
@@ -1287,6 +1419,8 @@ module tb_nsn_mbist_run
     line_stuck[NUM_MEMS-1] = 3;
     run_phase("fail line held one cycle", c);
     check(st_collar_fail && (int'(st_collar_idx) == NUM_MEMS - 1), "late collar not named");
+    soft_seen_quiet_case("marker lines after the SOFT_SEEN clear");
+    run_start_clear_case("run start without a phase");
 
     // Aborts and resets
     model_clear();
