@@ -94,10 +94,10 @@ lint-params:
 # ============================================================================
 UNIT_TBS := $(sort $(basename $(notdir $(wildcard dv/unit/tb_*.f))))
 
-# Top-level tests in Verilator and in the four-state simulator, each from
-# reset and from a random two-state start. The checks and the four suites
-# share TB_JOBS job slots. The fixture is built before the suites, whose
-# model cases read it.
+# Top-level tests in Verilator and the four-state lists in the four-state
+# simulator, each from reset and from a random two-state start. The checks
+# and the four suites share TB_JOBS job slots. The fixture is built before
+# the suites, whose model cases read it.
 test:
 	@$(MAKE) --no-print-directory -j$(TB_JOBS) test-jobs
 

@@ -63,11 +63,12 @@ tb_nsn_sav      write and read order at every depth and load spacing, both
 
 The top-level tests run with ``make -f dv/tb/tb.mk tb-run TEST=<name>`` in
 Verilator, or with ``TB_SIM=team`` in the four-state simulator. ``make
-test`` runs every test in both simulators with assertions on, and in each
-once more from a random two-state start on a fixed seed (``TB_SEED``,
-default 1). The run-time test runs in ``make runtime`` and the four-state
-X-source test (``tap_xrun``) in ``make xrun``, both in the four-state
-simulator only.
+test`` runs every test in Verilator with assertions on, from reset and once
+more from a random two-state start on a fixed seed (``TB_SEED``, default
+1). The tests of section 3.1 run in the four-state simulator as well, in
+the same two ways. The run-time tests (runtime and mb_runtime) run in ``make
+runtime`` and the four-state X-source test (``tap_xrun``) in ``make xrun``,
+both in the four-state simulator only.
 
 ======================= =====================================================
 Test                    Checks
@@ -85,6 +86,9 @@ reset_midshift          block reset mid-shift, clock pulse widths, partition
                         reset, APB access right after the reset
 rails                   verdict rails in every state, start watchdog
 runtime                 the requirement's key-on run, start to verdict
+mb_runtime              MBIST phase of the four fixture memories in two
+                        groups with a verify pass over two of them: MB_CYCLES
+                        and every bus slot against the model
 seq_window_*            exact capture windows per pulse mode, gap and settle
 seq_period_n*           pattern period against (L + 8) x N
 seq_abort_*             abort at every cycle of a capture window
@@ -290,14 +294,23 @@ keyon_n2 case. A full key-on run is too long for six runs in a row, so
 START_WDOG and RUN_WDOG are written over APB and the arbiter's GRANT_LIMIT
 is set with the ratio of the reset values to the run length: the model's
 5,311 sequencer cycles of keyon_n2 against 8,787,457 for the key-on run.
-The release time is taken at its floor of 64 cycles. ``make six`` compiles
-the testbench once with the shortest scenario, then runs the others
+The release time is taken at its floor of 64 cycles. Each block carries
+fixture memory 0 alone, the collared memory inside its CUT, so it is built
+with NUM_MEMS = 1 and MEM_AW = 6, and the three one-port memories of the
+top-level testbench are left out. The repair chain of each block runs
+through that collar, and one repair reset, released at power-up, serves
+all six. The repair load after power-up keeps STATUS.BUSY set, so each
+block's set-up waits for it to clear before writing the watchdogs.
+``make six`` compiles the testbench once with the shortest scenario, then runs the others
 TB_JOBS at a time, the two in-field scenarios first. ``make six-<name>``
 runs one, with ``<name>`` the part after ``six_``.
 
 The clocks of a block reach its CUT in test mode and for 64 cycles after
 each change of test mode or partition reset, so that the reset and the
-resume still reach the partition. An in-field block's CUT is also clocked
+resume still reach the partition. The collar and its repair stage run on
+the same clocks, so these also reach the CUT while a collar enable or a
+repair chain strobe is high and for 64 cycles after it. An in-field
+block's CUT is also clocked
 while the block holds the token, and for 400 cycles after its workload
 starts and after each release, so that every save takes state the
 workload has changed. At other times the clocks are held at the CUT,
@@ -311,6 +324,17 @@ Scenario        Checks
 six_share       Every block passes with the model's signatures, taking the
                 token in turn. In a second run one block's OTP never
                 answers, and only that block fails, with START_WDOG.
+six_mb_share    Block 2 runs the six_mb case, an MBIST run of memory 0
+                with one stuck-at cell, while the other five run key-on.
+                Every block passes, block 2 with the model's MBIST
+                registers (statuses, first failure, MB_RUN_LEN, MB_CYCLES)
+                and memory 0 at PASS_SOFT. Its phase time on the bus (first
+                clear strobe to the last cycle with the collar enable or a
+                strobe high) and MB_CYCLES must equal the pass lengths of
+                section 15.7 of the specification, computed by the
+                testbench from the descriptor in the block's image. In a
+                second run the grant input of block 4 is tied low, and only
+                block 4 fails, with START_WDOG.
 six_ratio_old   Start limit at the old ratio (4,000,000 to the key-on run):
                 the first holder passes and the five others end with
                 START_WDOG before any grant.
@@ -349,6 +373,12 @@ six_if_axi_rst  As six_if_queue, with the i_axi_rst_n of block 0 held from
                 latency bounds of block 0.
 =============== =============================================================
 
+The six_mb case sets RUN_WDOG to the scaled value of 5,742 cycles, and
+the testbench stops when its run length is above it. MBIST content alone
+is used, because with MBIST then LBIST the LBIST term of the run length
+of keyon_n2 (6,352 cycles) alone is above the scaled RUN_WDOG, so the run
+would be refused at its descriptor check.
+
 In the in-field scenarios IF_TOKEN_LIMIT is the scaled start watchdog,
 while IF_DRAIN_LIMIT and IF_SLICE_LIMIT are scaled with the hold bound
 (1,484 against 75,180 cycles), because the run-length ratio would leave
@@ -364,6 +394,59 @@ request raised while the block's grant is high. Each
 verdict must come within START_WDOG + RUN_WDOG + part_rst_cycles + 64
 cycles of the start, no shift pulse may come without the grant, and no two
 blocks may shift at once.
+
+3.1 Four-State Runs
+-------------------
+
+Verilator holds every bit at 0 or 1 and schedules the latch of each clock
+gate by its own rules, so it cannot show an X, a flop left unknown by the
+reset or a gated clock pulse cut short by the order of events. The
+four-state simulator therefore reruns only the tests whose purpose is one
+of these, and at least one test of every feature area, so that every unit
+runs with four states at least once. The team suite starts with every
+flop of the block unknown (``TB_TEAM_TESTS`` in ``dv/tb/tb.mk``), and the
+team-rand suite from a random two-state state of ``nsn_top``
+(``TB_TEAM_RAND_TESTS``). Every other test runs in Verilator only, from
+reset and from a random start, with the same checks. Its checks do not
+depend on the simulator, except that an X check cannot fail in Verilator.
+The X checks of section 2 of the testbench description (control outputs,
+PREADY and the bus outputs known) are therefore made by the tests below
+alone.
+
+The four-state tests are listed below with the reason each group is kept.
+The team suite runs them all. The team-rand suite runs the reset, clock
+gate and in-field groups without keyon_n2, seq_abort_apb and
+if_abort_edges.
+
+============ ================================= ===============================================
+Group        Tests                             Reason
+============ ================================= ===============================================
+Reset from X keyon_n2, rails, reset_midshift   The block must leave its reset with known
+                                               outputs and the rails at fail, also after a
+                                               reset in mid-shift. keyon_n2 is the first run,
+                                               which fills the simulator's cache.
+Clock gates  seq_window_a, seq_window_b,       The pulses of the latch-based clock gates in
+             seq_window_c, seq_abort_pin,      every window kind, and cut by an abort or a
+             seq_abort_apb, seq_reset_window   reset, are checked by the pulse-width monitor.
+X sources    comp_faults, comp_masks,          X chains must stop at the masks and the tester
+             mask_swap, tap_xrun               compactor (in Verilator they carry random
+                                               bits), and tap_xrun sets X on every X source
+                                               of the fixture.
+In-field     if_slices_n2, if_abort_edges,     The four domains stop and resume at one edge
+             if_abort_resume, if_rst_slice     through the clock gates, also with an abort at
+                                               the first save edge and a reset in a slice.
+Fence        fence_rst_burst,                  Either domain is reset in a burst, and the
+             fence_axi_rst_run                 clamped outputs must be known.
+TAP          tap_rst_clk, tap_rst_trst         The TCK domain and the crossing start unknown
+                                               and are reset in an access.
+MBIST        mb_clean_mbist, mb_ce_watch       The memories start unknown, and an unknown
+                                               chip enable turns the whole memory model to X,
+                                               so the collar enables must be known and low in
+                                               test mode.
+============ ================================= ===============================================
+
+``tap_xrun`` stops at once in Verilator, so it is in neither Verilator
+suite. It also runs alone with ``make xrun``.
 
 4 Proofs
 ========
@@ -385,7 +468,9 @@ figure misses its target.
 =============== ==============================================================
 Target          Figure
 =============== ==============================================================
-tb-long         key-on run time against 8,832,000 cycles
+tb-long         key-on run time against 8,832,000 cycles, and the MBIST
+                phase time of the runtime_mb case against the pass lengths
+                of section 15.7 of the specification
 toggle          channel toggling within 2 points of the budget over 1,000
                 patterns, and the group cap
 faultcov        collapsed stuck-at coverage of the key-on run on the fixture

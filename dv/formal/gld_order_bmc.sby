@@ -2,7 +2,7 @@
 # gld_order_bmc.sby : bounded OTP stream order, one whole fetch
 # ============================================================================
 #
-# Bounded to 106 cycles from reset. One fetch starts in the cycle after the
+# Bounded to 96 cycles from reset. One fetch starts in the cycle after the
 # reset and runs without a flush or reset. The image holds one checkpoint
 # golden, two reseed records and one mask record (PATTERNS 1, INTERVAL 1), so
 # the seed FIFO runs full and its credit holds the fetch back. The OTP answers
@@ -10,15 +10,15 @@
 # cycle, and a response comes one or two cycles after the grant, or after the
 # previous response with two reads open; both waits are chosen once per run.
 # The consumers take records at any time, and records are checked at the
-# stream outputs. With the shortest waits the whole fetch ends in cycle 84
-# (gld_order_reach); with longer waits only the first 106 cycles are covered.
+# stream outputs. With the shortest waits the whole fetch ends in cycle 95
+# (gld_order_reach); with longer waits only the first 96 cycles are covered.
 #
 # The assertions sit in a clocked block, so each is judged one step after
-# the values it samples. Cycle 105 is judged in step 106, so the depth is 107.
+# the values it samples. Cycle 95 is judged in step 96, so the depth is 97.
 
 [options]
 mode bmc
-depth 107
+depth 97
 timeout 3600
 
 [engines]

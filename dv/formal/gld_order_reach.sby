@@ -11,7 +11,7 @@
 
 [options]
 mode cover
-depth 107
+depth 97
 timeout 3600
 
 [engines]

@@ -35,6 +35,22 @@ TB_INCS      := $(wildcard $(TB_DIR)/tb_tests_*.svh) $(TB_DIR)/tb_if_harness.svh
 TB_TESTS     := keyon_n2 keyon_n8 pwrgood_vs_sm reseed_indep sec_error ded_golden \
                 ded_desc unprogrammed stale_otp reset_midshift rails if_session
 
+# Four-state suites
+# Verilator runs every test from reset and from a random start. The team
+# simulator reruns only the tests that need four states: X sources, start
+# from an unknown state, the clock gates' pulse timing, and one or more
+# tests of each feature area. Feature files may add their own.
+TB_TEAM_TESTS      := keyon_n2 rails reset_midshift \
+                      seq_window_a seq_window_b seq_window_c seq_abort_pin seq_abort_apb seq_reset_window \
+                      comp_faults comp_masks mask_swap tap_xrun \
+                      fence_rst_burst fence_axi_rst_run \
+                      tap_rst_clk tap_rst_trst \
+                      if_slices_n2 if_abort_edges if_abort_resume if_rst_slice \
+                      mb_clean_mbist mb_ce_watch
+TB_TEAM_RAND_TESTS := rails reset_midshift \
+                      seq_window_a seq_window_b seq_window_c seq_abort_pin seq_reset_window \
+                      if_slices_n2 if_abort_resume if_rst_slice
+
 # Tests, sources and cases of each feature area add themselves here
 include $(wildcard $(TB_DIR)/tests_*.mk)
 
@@ -58,12 +74,14 @@ TB_CASES_stale_otp      := keyon_n2
 TB_CASES_reset_midshift := keyon_n2
 TB_CASES_rails          := keyon_n2
 TB_CASES_runtime        := runtime_full
+TB_CASES_mb_runtime     := runtime_mb
 TB_CASES_if_session     := keyon_n2
 
 TB_ARGS_keyon_n8        := +OTP_LATENCY=5 +OTP_GRANT_PCT=60 +PWR_MODE=1 +PWR_DELAY=50
 TB_ARGS_reseed_indep    := +RESEED_PHASE=20
 TB_ARGS_stale_otp       := +OTP_LATENCY=9
 TB_ARGS_runtime         := +MAX_CYCLES=9200000
+TB_ARGS_mb_runtime      := +MB0=$(TB_OUT)/runtime_mb +MAX_CYCLES=400000
 TB_ARGS_if_session      := +MAX_CYCLES=200000
 
 # Cases whose model output has no stimulus file
@@ -238,7 +256,12 @@ TB_SUITES      := verilator verilator-rand team team-rand
 TB_POOL        ?= $(TB_SUITES)
 TB_LONG_TESTS  ?= if_session seq_toggle_50 seq_toggle_25 seq_toggle_12 $(IF_TRAFFIC_TESTS)
 
-tb_suite_tests = $(if $(filter %-rand,$(1)),$(TB_RAND_TESTS),$(TB_TESTS))
+TB_SUITE_verilator      = $(TB_TESTS)
+TB_SUITE_verilator-rand = $(TB_RAND_TESTS)
+TB_SUITE_team           = $(TB_TEAM_TESTS)
+TB_SUITE_team-rand      = $(TB_TEAM_RAND_TESTS)
+
+tb_suite_tests = $(TB_SUITE_$(1))
 tb_suite_sim   = $(if $(filter team%,$(1)),team,verilator)
 tb_suite_set   = TB_SIM=$(call tb_suite_sim,$(1)) TB_RAND=$(if $(filter %-rand,$(1)),1,0)
 tb_suite_image = $(if $(filter team%,$(1)),$(TB_OUT)/tb_files.f,$(TB_VL_BIN))
@@ -249,15 +272,13 @@ TB_POOL_TEAM   := $(firstword $(filter team%,$(TB_POOL)))
 TB_WARM_JOB    := $(if $(TB_POOL_TEAM),tb-job/$(TB_POOL_TEAM)/$(firstword $(call tb_suite_tests,$(TB_POOL_TEAM))))
 
 tb-pool:
-	@jobs=$$(for s in $(TB_POOL); do \
+	@jobs=$$(for job in $(foreach s,$(TB_POOL),$(addprefix $(s)/,$(call tb_suite_tests,$(s)))); do \
+	  s=$${job%/*}; t=$${job#*/}; \
 	  case $$s in team*) guess=20;; *) guess=4;; esac; \
-	  case $$s in *-rand) tests="$(TB_RAND_TESTS)";; *) tests="$(TB_TESTS)";; esac; \
-	  for t in $$tests; do \
-	    n=$$(sed -n -e "s/^[PF][AI][SL][SL] $$t[ :].* \([0-9][0-9]*\)[.0-9]* s of CPU.*/\1/p" \
-	      $(TB_OUT)/suite/$$s/$$t.out 2> /dev/null | head -1); \
-	    case " $(TB_LONG_TESTS) " in *" $$t "*) long=3;; *) long=1;; esac; \
-	    echo "$${n:-$$((guess * long))} $$s/$$t"; \
-	  done; \
+	  n=$$(sed -n -e "s/^[PF][AI][SL][SL] $$t[ :].* \([0-9][0-9]*\)[.0-9]* s of CPU.*/\1/p" \
+	    $(TB_OUT)/suite/$$s/$$t.out 2> /dev/null | head -1); \
+	  case " $(TB_LONG_TESTS) " in *" $$t "*) long=3;; *) long=1;; esac; \
+	  echo "$${n:-$$((guess * long))} $$job"; \
 	done | sort -s -k1,1nr | cut -d' ' -f2); \
 	$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk tb-pool-jobs TB_POOL="$(TB_POOL)" TB_POOL_JOBS="$$jobs"
 
@@ -265,19 +286,19 @@ tb-pool:
 # waits for one of them
 tb-pool-jobs: $(TB_WARM_JOB) $(if $(filter verilator%,$(TB_POOL)),$(TB_VL_BIN)) \
               $(addprefix tb-job/,$(TB_POOL_JOBS))
-	@status=0; for s in $(TB_POOL); do \
-	  case $$s in *-rand) tests="$(TB_RAND_TESTS)";; *) tests="$(TB_TESTS)";; esac; \
-	  echo "suite $$s"; ( $(call tb_report,$$tests,$$s) ) || status=1; \
-	done; exit $$status
+	@status=0; \
+	$(foreach s,$(TB_POOL),echo "suite $(s)"; ( $(call tb_report,$(call tb_suite_tests,$(s)),$(s)) ) || status=1; ) \
+	exit $$status
 
 tb-pool-start:
 	@rm -rf $(foreach s,$(TB_POOL),$(TB_OUT)/suite/$(s)); mkdir -p $(foreach s,$(TB_POOL),$(TB_OUT)/suite/$(s))
 
 # Inputs of a test other than its model cases, for example files derived
 # from them, built once before its runs
-TB_INPUT_JOBS := $(addprefix tb-inputs/,$(sort $(TB_TESTS) $(TB_RAND_TESTS)))
+TB_SUITE_TESTS := $(sort $(foreach s,$(TB_SUITES),$(call tb_suite_tests,$(s))))
+TB_INPUT_JOBS  := $(addprefix tb-inputs/,$(TB_SUITE_TESTS))
 .PHONY: $(TB_INPUT_JOBS)
-$(foreach t,$(sort $(TB_TESTS) $(TB_RAND_TESTS)),$(eval tb-inputs/$(t): $(call tb_case_files,$(t))))
+$(foreach t,$(TB_SUITE_TESTS),$(eval tb-inputs/$(t): $(call tb_case_files,$(t))))
 $(TB_INPUT_JOBS): tb-inputs/%: $(TB_OUT)/tb_files.f
 	@$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk tb-run TEST=$* TB_SIM=team TB_INPUTS_ONLY=1 > /dev/null
 
@@ -314,8 +335,18 @@ tb-all-team:
 tb-rand-team:
 	@$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk tb-rand TB_SIM=team
 
+# The key-on run of the requirement, then the MBIST phase of the four
+# fixture memories. The second run checks MB_CYCLES and the bus slot by slot
+# against the model, so its pass lengths are printed once it has passed.
 tb-long:
 	$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk tb-run TEST=runtime TB_SIM=$(TB_SIM)
+	$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk tb-run TEST=mb_runtime TB_SIM=$(TB_SIM)
+	@$(PYTHON) -c 'import sys; \
+	  r = {l.split()[0]: int(l.split()[1], 16) for l in open(sys.argv[1]) if l.strip() and l[0] != "#"}; \
+	  total = r["TEST_LEN"] + (1 + r["VERIFY_LEN"] if r["MERGE_SET"] else 0); \
+	  print("RESULT: mb_runtime: MB_CYCLES and the bus equal the model, %d cycles " \
+	        "(test pass %d, verify pass %d)" % (r["CYCLES"], r["TEST_LEN"], r["VERIFY_LEN"])); \
+	  sys.exit(total != r["CYCLES"])' $(TB_OUT)/runtime_mb/mb_result.txt
 
 # Every test with its coverage file in $(TB_OUT)/cov. The Makefile's
 # coverage target merges them with the unit testbenches' files.

@@ -234,10 +234,15 @@ module tb_top;
   // ==========================================================================
   // Design under test
   // ==========================================================================
+`ifdef NSN_NETLIST
+  // The netlist carries the default NUM_MEMS and MEM_AW, the values used here
+  nsn_top u_dut (
+`else
   nsn_top #(
       .NUM_MEMS(NUM_MEMS),
       .MEM_AW  (MEM_AW)
   ) u_dut (
+`endif
       .i_clk          (clk),
       .i_rst_n        (rst_n),
       .i_axi_rst_n    (axi_rst_n),
@@ -577,8 +582,11 @@ module tb_top;
   logic [            4:0] ref_peak_bin;
   logic [           15:0] ref_crc;
 
+  // The copy is also clocked while the repair reset is asserted, so that
+  // its collar leaves that reset with known flops as the partition's does.
+  // The copy's other state is written over when a test starts it.
   always @(negedge clk) begin
-    ref_enable <= ref_on && test_mode === 1'b0;
+    ref_enable <= (ref_on && test_mode === 1'b0) || (cut_rep_rst_n !== 1'b1);
   end
 
   assign ref_clk = netlist_clk & {NUM_DOMAINS{ref_enable}};
