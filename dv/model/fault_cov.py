@@ -808,11 +808,15 @@ class Model:
         """Capture values of the primary inputs, [patterns, inputs], 2 for X."""
         values = dict(self.cut.pin_defaults)
         values.update(pins)
+        # Ports that only reach the memory cell drive no logic of the slice
+        collar = set(self.cut.chains['x_sources']['sram'].get('pins', []))
         table = np.zeros((patterns, len(self.pi_s)), dtype=np.int64)
         for i, name in enumerate(self.pi_names):
             base, _, index = name.partition('[')
             bit = int(index[:-1]) if index else 0
-            if base in ('i_adc_data',):
+            if base in collar and base not in values:
+                table[:, i] = 0
+            elif base in ('i_adc_data',):
                 table[:, i] = 2
             elif base == 'i_si':
                 table[:, i] = si_capture[:, bit] if si_capture is not None else 0

@@ -13,7 +13,7 @@ include $(ROOT)/dv/fixture/fixture.mk
 endif
 
 PYTHON          ?= python3
-FAULTCOV_OUT    := $(ROOT)/build/faultcov
+FAULTCOV_OUT    := $(or $(BUILD),$(ROOT)/build)/faultcov
 FAULTCOV_MIN    := 95.0
 FAULTCOV_THREADS = 4
 FAULTCOV_ENV     = NUMBA_NUM_THREADS=$(FAULTCOV_THREADS) NUMBA_CACHE_DIR=$(FAULTCOV_OUT)/numba
@@ -24,7 +24,7 @@ FAULTCOV_ENV     = NUMBA_NUM_THREADS=$(FAULTCOV_THREADS) NUMBA_CACHE_DIR=$(FAULT
 faultcov: $(FIXTURE_OUT)/cut_scan.v $(FIXTURE_OUT)/chains.json
 	mkdir -p $(FAULTCOV_OUT)
 	cd $(ROOT) && $(FAULTCOV_ENV) $(PYTHON) dv/model/fault_cov.py --out $(FAULTCOV_OUT) \
-	  --threads $(FAULTCOV_THREADS) --min-coverage $(FAULTCOV_MIN) > $(FAULTCOV_OUT)/faultcov.log 2>&1 \
+	  --netlist $(FIXTURE_OUT)/cut_scan.v --chains $(FIXTURE_OUT)/chains.json --threads $(FAULTCOV_THREADS) --min-coverage $(FAULTCOV_MIN) > $(FAULTCOV_OUT)/faultcov.log 2>&1 \
 	  || (tail -40 $(FAULTCOV_OUT)/faultcov.log; exit 1)
 	tail -14 $(FAULTCOV_OUT)/faultcov.log
 
