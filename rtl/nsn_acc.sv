@@ -283,48 +283,38 @@ module nsn_acc
   // ==========================================================================
   // APB uses the bank in the first cycle of its access phase. A TAP access
   // takes the bank in any other cycle, so it waits at most one cycle.
-  logic                  apb_bank;
-  logic [APB_ADDR_W-1:0] addr;
-  logic [APB_DATA_W-1:0] wdata;
-  logic [           3:0] strb;
+  localparam int unsigned BANK_APB = 0;
+  localparam int unsigned BANK_TAP = 1;
+
+  logic                                  apb_bank;
+  logic [           1:0][APB_ADDR_W-1:0] src_addr;
+  logic [           1:0][APB_DATA_W-1:0] src_wdata;
+  logic [           1:0][           3:0] src_strb;
+  logic [APB_ADDR_W-1:0]                 addr;
+  logic [APB_DATA_W-1:0]                 wdata;
+  logic [           3:0]                 strb;
 
   assign apb_bank = wr_access || rd_first;
   assign tap_exec = op_vld && !apb_bank;
 
-  always_comb begin
-    if (tap_exec) begin
-      addr  = {op.addr, 2'b00};
-      wdata = op.data;
-      strb  = '1;
-    end else begin
-      addr  = {i_paddr[APB_ADDR_W-1:2], 2'b00};
-      wdata = i_pwdata;
-      strb  = i_pstrb;
-    end
-  end
+  assign src_addr[BANK_APB] = {i_paddr[APB_ADDR_W-1:2], 2'b00};
+  assign src_wdata[BANK_APB] = i_pwdata;
+  assign src_strb[BANK_APB] = i_pstrb;
+  assign src_addr[BANK_TAP] = {op.addr, 2'b00};
+  assign src_wdata[BANK_TAP] = op.data;
+  assign src_strb[BANK_TAP] = '1;
+
+  assign addr = src_addr[tap_exec];
+  assign wdata = src_wdata[tap_exec];
+  assign strb = src_strb[tap_exec];
 
   // ==========================================================================
   // Address decode
   // ==========================================================================
-  logic                 hit_cfg;
-  logic                 hit_buf;
-  logic                 hit_fixed;
-  logic                 hit_ctrl;
-  logic                 mapped;
-  logic                 config_reg;
-  logic                 if_limit_reg;
-  logic [CFG_IDX_W-1:0] cfg_idx;
-  logic                 mb_hit;
-  logic                 mb_guarded;
-  logic                 mb_cmd_err;
-
-  assign cfg_idx  = addr[CFG_IDX_W+1:2];
-  assign hit_cfg  = (addr[APB_ADDR_W-1:6] == PAGE_CFG) && (cfg_idx != '0);
-  assign hit_buf  = (addr[APB_ADDR_W-1:8] == PAGE_BUF);
-  assign hit_ctrl = (addr == ADDR_CTRL);
-
-  always_comb begin
-    unique case (addr)
+  // Both sources are decoded and checked, and the arbiter picks the results,
+  // because PENABLE arrives late in the cycle.
+  function automatic logic fixed_reg(input logic [APB_ADDR_W-1:0] a);
+    unique case (a)
       ADDR_ID, ADDR_CTRL, ADDR_STATUS, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE,
       ADDR_START_WDOG, ADDR_RUN_WDOG, ADDR_MARKER,
       ADDR_SEED_LO, ADDR_SEED_HI, ADDR_GOLDEN_LO, ADDR_GOLDEN_HI, ADDR_GOLDEN_EN,
@@ -333,32 +323,64 @@ module nsn_acc
       ADDR_IF_CTRL, ADDR_IF_PERIOD, ADDR_IF_TOKEN_LIMIT, ADDR_IF_DRAIN_LIMIT,
       ADDR_IF_MISS_LIMIT, ADDR_IF_SLICE_LIMIT, ADDR_IF_STATUS, ADDR_IF_SLICES,
       ADDR_IF_SESSIONS, ADDR_IF_FIRST_FAIL, ADDR_IF_CLEAR:
-      hit_fixed = 1'b1;
-      default: hit_fixed = 1'b0;
+      fixed_reg = 1'b1;
+      default: fixed_reg = 1'b0;
     endcase
-  end
-
-  assign mapped = hit_fixed || hit_cfg || hit_buf || mb_hit;
+  endfunction
 
   // Registers that a run reads, frozen while it is busy
-  always_comb begin
-    unique case (addr)
+  function automatic logic run_reg(input logic [APB_ADDR_W-1:0] a);
+    unique case (a)
       ADDR_START_WDOG, ADDR_RUN_WDOG, ADDR_SEED_LO, ADDR_SEED_HI,
       ADDR_GOLDEN_LO, ADDR_GOLDEN_HI, ADDR_GOLDEN_EN:
-      config_reg = 1'b1;
-      default: config_reg = hit_cfg;
+      run_reg = 1'b1;
+      default: run_reg = 1'b0;
     endcase
-  end
+  endfunction
 
   // In-field limits, frozen while in-field testing is enabled
-  always_comb begin
-    unique case (addr)
+  function automatic logic if_limit(input logic [APB_ADDR_W-1:0] a);
+    unique case (a)
       ADDR_IF_PERIOD, ADDR_IF_TOKEN_LIMIT, ADDR_IF_DRAIN_LIMIT, ADDR_IF_MISS_LIMIT,
       ADDR_IF_SLICE_LIMIT:
-      if_limit_reg = 1'b1;
-      default: if_limit_reg = 1'b0;
+      if_limit = 1'b1;
+      default: if_limit = 1'b0;
     endcase
+  endfunction
+
+  logic [          1:0] hit_cfg_src;
+  logic [          1:0] hit_buf_src;
+  logic [          1:0] hit_fixed_src;
+  logic [          1:0] hit_ctrl_src;
+  logic [          1:0] mapped_src;
+  logic [          1:0] config_reg_src;
+  logic [          1:0] if_limit_reg_src;
+  logic [          1:0] mb_hit_src;
+  logic [          1:0] mb_guarded_src;
+  logic [          1:0] mb_cmd_err_src;
+  logic                 hit_cfg;
+  logic                 config_reg;
+  logic                 if_limit_reg;
+  logic [CFG_IDX_W-1:0] cfg_idx;
+  logic                 mb_guarded;
+
+  for (genvar s = 0; s < 2; s++) begin : g_decode
+    assign hit_cfg_src[s] = (src_addr[s][APB_ADDR_W-1:6] == PAGE_CFG) &&
+        (src_addr[s][CFG_IDX_W+1:2] != '0);
+    assign hit_buf_src[s] = (src_addr[s][APB_ADDR_W-1:8] == PAGE_BUF);
+    assign hit_ctrl_src[s] = (src_addr[s] == ADDR_CTRL);
+    assign hit_fixed_src[s] = fixed_reg(src_addr[s]);
+    assign mapped_src[s] = hit_fixed_src[s] || hit_cfg_src[s] || hit_buf_src[s] || mb_hit_src[s];
+    assign config_reg_src[s] = run_reg(src_addr[s]) || hit_cfg_src[s];
+    assign if_limit_reg_src[s] = if_limit(src_addr[s]);
   end
+
+  // Access taken this cycle
+  assign cfg_idx      = addr[CFG_IDX_W+1:2];
+  assign hit_cfg      = hit_cfg_src[tap_exec];
+  assign config_reg   = config_reg_src[tap_exec];
+  assign if_limit_reg = if_limit_reg_src[tap_exec];
+  assign mb_guarded   = mb_guarded_src[tap_exec];
 
   // ==========================================================================
   // Ownership and write checks
@@ -375,7 +397,8 @@ module nsn_acc
   logic enter_req;
   logic exit_req;
   logic ctrl_err;
-  logic wr_err;
+  logic ctrl_if_err;
+  logic apb_wr_err;
   logic apb_wr_ok;
   logic tap_reg;
   logic tap_ate;
@@ -391,14 +414,15 @@ module nsn_acc
   logic [APB_DATA_W-1:0] if_ctrl_new;
   logic if_enable_req;
   logic if_enable_ok;
-  logic if_err;
+  logic [1:0] if_ctrl_hit_src;
+  logic [1:0] if_enable_req_src;
+  logic [1:0] wr_err_src;
   logic if_refused_apb_r;
   logic if_refused_tap_r;
   logic mb_load_pending;
   logic mb_load_apb;
   logic mb_cmd_pending;
   logic chain_held;
-  logic mb_err;
 
   // A start or load command in flight counts as busy until the key-on
   // manager reports it
@@ -408,10 +432,11 @@ module nsn_acc
   assign tap_run = i_busy && (i_source == SRC_TAP);
   assign foreign_run = (i_in_system && (i_source != SRC_TAP)) || reg_start_r || mb_load_apb || if_on;
 
-  assign start_req = hit_ctrl && strb[0] && wdata[CTRL_START];
-  assign abort_req = hit_ctrl && strb[0] && wdata[CTRL_ABORT];
-  assign enter_req = hit_ctrl && strb[0] && wdata[CTRL_COMP_ENTER];
-  assign exit_req = hit_ctrl && strb[0] && wdata[CTRL_COMP_EXIT];
+  // The TAP may not write CTRL, so only the APB access is checked against it
+  assign start_req = hit_ctrl_src[BANK_APB] && i_pstrb[0] && i_pwdata[CTRL_START];
+  assign abort_req = hit_ctrl_src[BANK_APB] && i_pstrb[0] && i_pwdata[CTRL_ABORT];
+  assign enter_req = hit_ctrl_src[BANK_APB] && i_pstrb[0] && i_pwdata[CTRL_COMP_ENTER];
+  assign exit_req = hit_ctrl_src[BANK_APB] && i_pstrb[0] && i_pwdata[CTRL_COMP_EXIT];
 
   assign ctrl_err = (start_req && !abort_req && (run_busy || session_tap_r)) ||
       ((enter_req || exit_req) && (run_busy || session_tap_r || (enter_req && exit_req)));
@@ -420,28 +445,43 @@ module nsn_acc
   // so a disable written during a slice keeps the refusals until the slice
   // boundary.
   assign if_on = if_enable_r || i_if_active;
-  assign if_ctrl_hit = (addr == ADDR_IF_CTRL);
+  assign if_ctrl_hit = if_ctrl_hit_src[tap_exec];
   assign if_ctrl_new = merge_bytes(if_ctrl_word, wdata, strb);
-  assign if_enable_req = if_ctrl_hit && if_ctrl_new[IF_ENABLE];
+  assign if_enable_req = if_enable_req_src[tap_exec];
   assign if_enable_ok = !run_busy && i_done && i_pass && !session_r && !if_on;
 
   // CTRL.ABORT alone stays open, because an abort ends the session
-  assign if_err = (if_enable_req && !if_enable_ok) ||
-      (if_on && (config_reg || if_limit_reg || (start_req && !abort_req) || enter_req || exit_req));
+  assign ctrl_if_err = if_on && ((start_req && !abort_req) || enter_req || exit_req);
 
   // MBIST configuration, repair commands and window writes also wait for the chain
   assign chain_held = i_chain_busy || mb_cmd_pending;
-  assign mb_err = (mb_guarded && (run_busy || if_on || chain_held)) || mb_cmd_err;
 
-  assign wr_err = !mapped || (config_reg && run_busy) || ctrl_err || if_err || mb_err;
-  assign apb_wr_ok = wr_access && !wr_err;
+  // Write checks of each source
+  for (genvar s = 0; s < 2; s++) begin : g_check
+    logic [APB_DATA_W-1:0] if_ctrl_next;
+    logic                  if_err;
+    logic                  mb_err;
+
+    assign if_ctrl_hit_src[s] = (src_addr[s] == ADDR_IF_CTRL);
+    assign if_ctrl_next = merge_bytes(if_ctrl_word, src_wdata[s], src_strb[s]);
+    assign if_enable_req_src[s] = if_ctrl_hit_src[s] && if_ctrl_next[IF_ENABLE];
+
+    assign if_err = (if_enable_req_src[s] && !if_enable_ok) ||
+        (if_on && (config_reg_src[s] || if_limit_reg_src[s]));
+    assign mb_err = (mb_guarded_src[s] && (run_busy || if_on || chain_held)) || mb_cmd_err_src[s];
+
+    assign wr_err_src[s] = !mapped_src[s] || (config_reg_src[s] && run_busy) || if_err || mb_err;
+  end
+
+  assign apb_wr_err = wr_err_src[BANK_APB] || ctrl_err || ctrl_if_err;
+  assign apb_wr_ok = wr_access && !apb_wr_err;
 
   // The TAP controls runs through ATE_CTRL only, so it may not write CTRL
   assign tap_reg = tap_exec && (op.kind == OP_REG);
   assign tap_ate = tap_exec && (op.kind == OP_ATE);
   assign tap_misr = tap_exec && (op.kind == OP_MISR);
   assign tap_locked = (tap_reg || tap_ate) && foreign_run;
-  assign tap_wr_err = wr_err || hit_ctrl || tap_locked;
+  assign tap_wr_err = wr_err_src[BANK_TAP] || hit_ctrl_src[BANK_TAP] || tap_locked;
   assign tap_wr_ok = tap_reg && op.write && !tap_wr_err;
 
   assign wr_ok = apb_wr_ok || tap_wr_ok;
@@ -491,22 +531,26 @@ module nsn_acc
   // ==========================================================================
   // MBIST and repair registers
   // ==========================================================================
-  logic [APB_DATA_W-1:0] mb_rd_value;
+  logic [1:0][APB_DATA_W-1:0] mb_rd_value;
 
   nsn_acc_mb #(
       .NUM_MEMS(NUM_MEMS)
   ) u_mb (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_addr          (addr),
-      .i_wdata         (wdata),
-      .i_strb          (strb),
+      .i_apb_addr      (src_addr[BANK_APB]),
+      .i_apb_wdata     (src_wdata[BANK_APB]),
+      .i_apb_strb      (src_strb[BANK_APB]),
+      .i_tap_addr      (src_addr[BANK_TAP]),
+      .i_tap_wdata     (src_wdata[BANK_TAP]),
+      .i_tap           (tap_exec),
       .i_wr_ok         (wr_ok),
       .i_apb_wr_ok     (apb_wr_ok),
-      .o_hit           (mb_hit),
-      .o_guarded       (mb_guarded),
-      .o_cmd_err       (mb_cmd_err),
-      .o_rd_value      (mb_rd_value),
+      .o_hit           (mb_hit_src),
+      .o_guarded       (mb_guarded_src),
+      .o_cmd_err       (mb_cmd_err_src),
+      .o_apb_rd_value  (mb_rd_value[BANK_APB]),
+      .o_tap_rd_value  (mb_rd_value[BANK_TAP]),
       .o_load_pending  (mb_load_pending),
       .o_load_apb      (mb_load_apb),
       .o_cmd_pending   (mb_cmd_pending),
@@ -827,14 +871,14 @@ module nsn_acc
   // ==========================================================================
   // Read data
   // ==========================================================================
-  logic [APB_DATA_W-1:0] status_word;
-  logic [APB_DATA_W-1:0] if_status_word;
-  logic [APB_DATA_W-1:0] if_first_fail_word;
-  logic [APB_DATA_W-1:0] rd_value;
-  logic [APB_DATA_W-1:0] rd_data_r;
-  logic                  rd_err_r;
-  logic                  rd_buf_r;
-  logic                  rd_buf_hi_r;
+  logic [APB_DATA_W-1:0]                 status_word;
+  logic [APB_DATA_W-1:0]                 if_status_word;
+  logic [APB_DATA_W-1:0]                 if_first_fail_word;
+  logic [           1:0][APB_DATA_W-1:0] rd_value_src;
+  logic [APB_DATA_W-1:0]                 rd_data_r;
+  logic                                  rd_err_r;
+  logic                                  rd_buf_r;
+  logic                                  rd_buf_hi_r;
 
   always_comb begin
     status_word                      = '0;
@@ -864,47 +908,55 @@ module nsn_acc
 
   assign if_first_fail_word = {i_if_status.first_fail_vld, 15'd0, i_if_status.first_fail_idx};
 
-  always_comb begin
-    rd_value = '0;
-    if (hit_cfg) begin
-      rd_value = cfg_read_words[cfg_idx];
-    end else if (mb_hit) begin
-      rd_value = mb_rd_value;
-    end else begin
-      unique case (addr)
-        ADDR_ID:             rd_value = IDCODE;
-        ADDR_STATUS:         rd_value = status_word;
-        ADDR_IRQ_STATUS:     rd_value[IRQ_W-1:0] = irq_status_r;
-        ADDR_IRQ_ENABLE:     rd_value[IRQ_W-1:0] = irq_enable_r;
-        ADDR_START_WDOG:     rd_value = start_wdog_r;
-        ADDR_RUN_WDOG:       rd_value = run_wdog_r;
-        ADDR_MARKER:         rd_value = DESC_MARKER;
-        ADDR_SEED_LO:        rd_value = seed_r[31:0];
-        ADDR_SEED_HI:        rd_value = seed_r[63:32];
-        ADDR_GOLDEN_LO:      rd_value = golden_r[31:0];
-        ADDR_GOLDEN_HI:      rd_value = golden_r[63:32];
-        ADDR_GOLDEN_EN:      rd_value[0] = golden_en_r;
-        ADDR_MISR_LO:        rd_value = i_sig[31:0];
-        ADDR_MISR_HI:        rd_value = i_sig[63:32];
-        ADDR_FIRST_FAIL:     rd_value = {i_first_fail_vld, 15'd0, i_first_fail_idx};
-        ADDR_CKPT_COUNT:     rd_value[CNT16_W-1:0] = i_ckpt_count;
-        ADDR_SEC_COUNT:      rd_value[CNT16_W-1:0] = i_sec_count;
-        ADDR_SEC_ADDR:       rd_value = {i_sec_addr_vld, 15'd0, i_sec_addr};
-        ADDR_DED_ADDR:       rd_value = {i_ded_addr_vld, 15'd0, i_ded_addr};
-        ADDR_PAT_DONE:       rd_value[PAT_W-1:0] = i_pat_done;
-        ADDR_IF_CTRL:        rd_value = if_ctrl_word;
-        ADDR_IF_PERIOD:      rd_value = if_period_r;
-        ADDR_IF_TOKEN_LIMIT: rd_value = if_token_r;
-        ADDR_IF_DRAIN_LIMIT: rd_value = if_drain_r;
-        ADDR_IF_MISS_LIMIT:  rd_value[MISS_W-1:0] = if_miss_r;
-        ADDR_IF_SLICE_LIMIT: rd_value = if_slice_r;
-        ADDR_IF_STATUS:      rd_value = if_status_word;
-        ADDR_IF_SLICES:      rd_value = i_if_status.slices;
-        ADDR_IF_SESSIONS:    rd_value = i_if_status.sessions;
-        ADDR_IF_FIRST_FAIL:  rd_value = if_first_fail_word;
-        default:             rd_value = '0;
-      endcase
+  // Both sources have their own read multiplexer, so a read register never
+  // waits for the arbiter
+  for (genvar s = 0; s < 2; s++) begin : g_read
+    logic [APB_DATA_W-1:0] value;
+
+    always_comb begin
+      value = '0;
+      if (hit_cfg_src[s]) begin
+        value = cfg_read_words[src_addr[s][CFG_IDX_W+1:2]];
+      end else if (mb_hit_src[s]) begin
+        value = mb_rd_value[s];
+      end else begin
+        unique case (src_addr[s])
+          ADDR_ID:             value = IDCODE;
+          ADDR_STATUS:         value = status_word;
+          ADDR_IRQ_STATUS:     value[IRQ_W-1:0] = irq_status_r;
+          ADDR_IRQ_ENABLE:     value[IRQ_W-1:0] = irq_enable_r;
+          ADDR_START_WDOG:     value = start_wdog_r;
+          ADDR_RUN_WDOG:       value = run_wdog_r;
+          ADDR_MARKER:         value = DESC_MARKER;
+          ADDR_SEED_LO:        value = seed_r[31:0];
+          ADDR_SEED_HI:        value = seed_r[63:32];
+          ADDR_GOLDEN_LO:      value = golden_r[31:0];
+          ADDR_GOLDEN_HI:      value = golden_r[63:32];
+          ADDR_GOLDEN_EN:      value[0] = golden_en_r;
+          ADDR_MISR_LO:        value = i_sig[31:0];
+          ADDR_MISR_HI:        value = i_sig[63:32];
+          ADDR_FIRST_FAIL:     value = {i_first_fail_vld, 15'd0, i_first_fail_idx};
+          ADDR_CKPT_COUNT:     value[CNT16_W-1:0] = i_ckpt_count;
+          ADDR_SEC_COUNT:      value[CNT16_W-1:0] = i_sec_count;
+          ADDR_SEC_ADDR:       value = {i_sec_addr_vld, 15'd0, i_sec_addr};
+          ADDR_DED_ADDR:       value = {i_ded_addr_vld, 15'd0, i_ded_addr};
+          ADDR_PAT_DONE:       value[PAT_W-1:0] = i_pat_done;
+          ADDR_IF_CTRL:        value = if_ctrl_word;
+          ADDR_IF_PERIOD:      value = if_period_r;
+          ADDR_IF_TOKEN_LIMIT: value = if_token_r;
+          ADDR_IF_DRAIN_LIMIT: value = if_drain_r;
+          ADDR_IF_MISS_LIMIT:  value[MISS_W-1:0] = if_miss_r;
+          ADDR_IF_SLICE_LIMIT: value = if_slice_r;
+          ADDR_IF_STATUS:      value = if_status_word;
+          ADDR_IF_SLICES:      value = i_if_status.slices;
+          ADDR_IF_SESSIONS:    value = i_if_status.sessions;
+          ADDR_IF_FIRST_FAIL:  value = if_first_fail_word;
+          default:             value = '0;
+        endcase
+      end
     end
+
+    assign rd_value_src[s] = value;
   end
 
   // The buffer is addressed in the first access cycle and answers in the
@@ -921,10 +973,10 @@ module nsn_acc
     end else begin
       rd_wait_r <= rd_first;
       if (rd_first) begin
-        rd_err_r    <= !mapped;
-        rd_buf_r    <= hit_buf;
+        rd_err_r    <= !mapped_src[BANK_APB];
+        rd_buf_r    <= hit_buf_src[BANK_APB];
         rd_buf_hi_r <= addr[2];
-        rd_data_r   <= rd_value;
+        rd_data_r   <= rd_value_src[BANK_APB];
       end
     end
   end
@@ -941,7 +993,7 @@ module nsn_acc
   end
 
   assign o_pready  = access && (i_pwrite || rd_wait_r);
-  assign o_pslverr = o_pready && (i_pwrite ? wr_err : rd_err_r);
+  assign o_pslverr = o_pready && (i_pwrite ? apb_wr_err : rd_err_r);
 
   // ==========================================================================
   // TAP response
@@ -972,7 +1024,7 @@ module nsn_acc
   always_ff @(posedge i_clk) begin
     if (tap_exec) begin
       tap_rsp_r.lockout <= tap_locked;
-      tap_rsp_buf_r     <= tap_reg && !op.write && hit_buf && !tap_locked;
+      tap_rsp_buf_r     <= tap_reg && !op.write && hit_buf_src[BANK_TAP] && !tap_locked;
       tap_rsp_hi_r      <= addr[2];
       tap_rsp_r.data    <= '0;
       if (tap_locked) begin
@@ -986,8 +1038,8 @@ module nsn_acc
       end else if (op.write) begin
         tap_rsp_r.error <= tap_wr_err;
       end else begin
-        tap_rsp_r.error                <= !mapped;
-        tap_rsp_r.data[APB_DATA_W-1:0] <= rd_value;
+        tap_rsp_r.error                <= !mapped_src[BANK_TAP];
+        tap_rsp_r.data[APB_DATA_W-1:0] <= rd_value_src[BANK_TAP];
       end
     end
   end

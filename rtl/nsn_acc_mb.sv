@@ -10,16 +10,21 @@ module nsn_acc_mb
 ) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
-    // bank access of this cycle
-    input  logic        [APB_ADDR_W-1:0] i_addr,
-    input  logic        [APB_DATA_W-1:0] i_wdata,
-    input  logic        [           3:0] i_strb,
+    // bank accesses of this cycle, from APB and the TAP
+    input  logic        [APB_ADDR_W-1:0] i_apb_addr,
+    input  logic        [APB_DATA_W-1:0] i_apb_wdata,
+    input  logic        [           3:0] i_apb_strb,
+    input  logic        [APB_ADDR_W-1:0] i_tap_addr,
+    input  logic        [APB_DATA_W-1:0] i_tap_wdata,
+    input  logic                         i_tap,
     input  logic                         i_wr_ok,
     input  logic                         i_apb_wr_ok,
-    output logic                         o_hit,
-    output logic                         o_guarded,
-    output logic                         o_cmd_err,
-    output logic        [APB_DATA_W-1:0] o_rd_value,
+    // decode of each source, APB at index 0
+    output logic        [           1:0] o_hit,
+    output logic        [           1:0] o_guarded,
+    output logic        [           1:0] o_cmd_err,
+    output logic        [APB_DATA_W-1:0] o_apb_rd_value,
+    output logic        [APB_DATA_W-1:0] o_tap_rd_value,
     // commands in flight, for the write checks of the bank
     output logic                         o_load_pending,
     output logic                         o_load_apb,
@@ -115,30 +120,73 @@ module nsn_acc_mb
   // ==========================================================================
   // Address decode
   // ==========================================================================
+  // Both sources are decoded, and the arbiter picks the results after the
+  // decode, because PENABLE arrives late in the cycle.
+  localparam int unsigned BANK_APB = 0;
+  localparam int unsigned BANK_TAP = 1;
+
+  logic [           1:0][APB_ADDR_W-1:0] src_addr;
+  logic [           1:0][APB_DATA_W-1:0] src_wdata;
+  logic [           1:0][           3:0] src_strb;
+  logic [APB_ADDR_W-1:0]                 addr;
+  logic [APB_DATA_W-1:0]                 wdata;
+  logic [           3:0]                 strb;
+  logic [           1:0]                 hit_mb_cfg_src;
+  logic [           1:0]                 hit_win_src;
+  logic [           1:0]                 hit_fixed_src;
+  logic [           1:0]                 hit_rep_ctrl_src;
+  logic [           1:0]                 load_req_src;
+  logic [           1:0]                 read_req_src;
+
+  assign src_addr  = {i_tap_addr, i_apb_addr};
+  assign src_wdata = {i_tap_wdata, i_apb_wdata};
+  assign src_strb  = {4'hF, i_apb_strb};
+
+  for (genvar s = 0; s < 2; s++) begin : g_decode
+    logic [MB_CFG_IDX_W-1:0] cfg_idx;
+    logic [   MEM_IDX_W-1:0] mem;
+    logic                    fixed;
+
+    assign cfg_idx             = src_addr[s][MB_CFG_IDX_W+1:2];
+    assign mem                 = src_addr[s][MEM_IDX_W+2:3];
+
+    assign hit_mb_cfg_src[s]   = (src_addr[s][APB_ADDR_W-1:5] == PAGE_MB_CFG) && (cfg_idx != '1);
+    assign hit_win_src[s]      = (src_addr[s][APB_ADDR_W-1:7] == PAGE_WIN) && MEM_MASK[mem];
+    assign hit_rep_ctrl_src[s] = (src_addr[s] == ADDR_REP_CTRL);
+
+    always_comb begin
+      unique case (src_addr[s])
+        ADDR_MB_STATUS, ADDR_MB_MEM_STATUS0, ADDR_MB_MEM_STATUS1, ADDR_MB_FIRST_FAIL,
+        ADDR_MB_FIRST_ADDR, ADDR_MB_RUN_LEN, ADDR_MB_CYCLES, ADDR_REP_CTRL:
+        fixed = 1'b1;
+        default: fixed = 1'b0;
+      endcase
+    end
+
+    assign hit_fixed_src[s] = fixed;
+    assign load_req_src[s]  = hit_rep_ctrl_src[s] && src_strb[s][0] && src_wdata[s][REP_CTRL_LOAD];
+    assign read_req_src[s]  = hit_rep_ctrl_src[s] && src_strb[s][0] && src_wdata[s][REP_CTRL_READ];
+
+    assign o_hit[s]         = hit_mb_cfg_src[s] || hit_win_src[s] || hit_fixed_src[s];
+    assign o_guarded[s]     = hit_mb_cfg_src[s] || hit_win_src[s] || hit_rep_ctrl_src[s];
+    assign o_cmd_err[s]     = load_req_src[s] && read_req_src[s];
+  end
+
+  // Access taken this cycle
   logic                    hit_mb_cfg;
   logic                    hit_win;
   logic                    hit_fixed;
-  logic                    hit_rep_ctrl;
   logic [MB_CFG_IDX_W-1:0] mb_cfg_idx;
   logic [   MEM_IDX_W-1:0] win_mem;
 
-  assign mb_cfg_idx   = i_addr[MB_CFG_IDX_W+1:2];
-  assign hit_mb_cfg   = (i_addr[APB_ADDR_W-1:5] == PAGE_MB_CFG) && (mb_cfg_idx != '1);
-  assign win_mem      = i_addr[MEM_IDX_W+2:3];
-  assign hit_win      = (i_addr[APB_ADDR_W-1:7] == PAGE_WIN) && MEM_MASK[win_mem];
-  assign hit_rep_ctrl = (i_addr == ADDR_REP_CTRL);
-
-  always_comb begin
-    unique case (i_addr)
-      ADDR_MB_STATUS, ADDR_MB_MEM_STATUS0, ADDR_MB_MEM_STATUS1, ADDR_MB_FIRST_FAIL,
-      ADDR_MB_FIRST_ADDR, ADDR_MB_RUN_LEN, ADDR_MB_CYCLES, ADDR_REP_CTRL:
-      hit_fixed = 1'b1;
-      default: hit_fixed = 1'b0;
-    endcase
-  end
-
-  assign o_hit     = hit_mb_cfg || hit_win || hit_fixed;
-  assign o_guarded = hit_mb_cfg || hit_win || hit_rep_ctrl;
+  assign addr       = src_addr[i_tap];
+  assign wdata      = src_wdata[i_tap];
+  assign strb       = src_strb[i_tap];
+  assign hit_mb_cfg = hit_mb_cfg_src[i_tap];
+  assign hit_win    = hit_win_src[i_tap];
+  assign hit_fixed  = hit_fixed_src[i_tap];
+  assign mb_cfg_idx = addr[MB_CFG_IDX_W+1:2];
+  assign win_mem    = addr[MEM_IDX_W+2:3];
 
   // ==========================================================================
   // MBIST configuration
@@ -156,7 +204,7 @@ module nsn_acc_mb
       mb_read_words[n] = mb_cfg_to_word(o_mb_cfg, n);
       mb_words_new[n]  = mb_words[n];
       if (mb_cfg_idx == MB_CFG_IDX_W'(n)) begin
-        mb_words_new[n] = merge_bytes(mb_words[n], i_wdata, i_strb);
+        mb_words_new[n] = merge_bytes(mb_words[n], wdata, strb);
       end
     end
   end
@@ -196,9 +244,8 @@ module nsn_acc_mb
   logic load_apb_r;
   logic cmd_d_r;
 
-  assign load_req  = hit_rep_ctrl && i_strb[0] && i_wdata[REP_CTRL_LOAD];
-  assign read_req  = hit_rep_ctrl && i_strb[0] && i_wdata[REP_CTRL_READ];
-  assign o_cmd_err = load_req && read_req;
+  assign load_req = load_req_src[i_tap];
+  assign read_req = read_req_src[i_tap];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -209,7 +256,7 @@ module nsn_acc_mb
     end else begin
       load_r     <= i_wr_ok && load_req;
       read_r     <= i_wr_ok && read_req;
-      load_apb_r <= i_apb_wr_ok && load_req;
+      load_apb_r <= i_apb_wr_ok && load_req_src[BANK_APB];
       cmd_d_r    <= load_r || read_r;
     end
   end
@@ -229,10 +276,10 @@ module nsn_acc_mb
   // ==========================================================================
   logic [APB_DATA_W-1:0] win_word;
 
-  assign win_word    = i_addr[2] ? i_win[win_mem][63:32] : i_win[win_mem][31:0];
+  assign win_word    = addr[2] ? i_win[win_mem][63:32] : i_win[win_mem][31:0];
   assign o_win_we    = i_wr_ok && hit_win;
-  assign o_win_word  = i_addr[MEM_IDX_W+2:2];
-  assign o_win_wdata = merge_bytes(win_word, i_wdata, i_strb);
+  assign o_win_word  = addr[MEM_IDX_W+2:2];
+  assign o_win_wdata = merge_bytes(win_word, wdata, strb);
 
   // ==========================================================================
   // Status
@@ -242,8 +289,8 @@ module nsn_acc_mb
   logic [APB_DATA_W-1:0] mem_status_hi;
   logic [APB_DATA_W-1:0] first_fail_word;
 
-  assign o_status_w1c = (i_wr_ok && (i_addr == ADDR_MB_STATUS) && i_strb[0]) ?
-      i_wdata[MB_ST_SOFT_SEEN:MB_ST_REP_DED] : '0;
+  assign o_status_w1c = (i_wr_ok && (addr == ADDR_MB_STATUS) && strb[0]) ?
+      wdata[MB_ST_SOFT_SEEN:MB_ST_REP_DED] : '0;
 
   always_comb begin
     status_word                                  = '0;
@@ -280,25 +327,41 @@ module nsn_acc_mb
   // ==========================================================================
   // Read data
   // ==========================================================================
-  always_comb begin
-    o_rd_value = '0;
-    if (hit_mb_cfg) begin
-      o_rd_value = mb_read_words[mb_cfg_idx];
-    end else if (hit_win) begin
-      o_rd_value = win_word;
-    end else begin
-      unique case (i_addr)
-        ADDR_MB_STATUS:      o_rd_value = status_word;
-        ADDR_MB_MEM_STATUS0: o_rd_value = mem_status_lo;
-        ADDR_MB_MEM_STATUS1: o_rd_value = mem_status_hi;
-        ADDR_MB_FIRST_FAIL:  o_rd_value = first_fail_word;
-        ADDR_MB_FIRST_ADDR:  o_rd_value[MB_ADDR_W-1:0] = i_first.addr;
-        ADDR_MB_RUN_LEN:     o_rd_value = i_run_len;
-        ADDR_MB_CYCLES:      o_rd_value = i_cycles;
-        default:             o_rd_value = '0;
-      endcase
+  logic [1:0][APB_DATA_W-1:0] rd_value_src;
+
+  for (genvar s = 0; s < 2; s++) begin : g_read
+    logic [ MEM_IDX_W-1:0] mem;
+    logic [APB_DATA_W-1:0] window;
+    logic [APB_DATA_W-1:0] value;
+
+    assign mem    = src_addr[s][MEM_IDX_W+2:3];
+    assign window = src_addr[s][2] ? i_win[mem][63:32] : i_win[mem][31:0];
+
+    always_comb begin
+      value = '0;
+      if (hit_mb_cfg_src[s]) begin
+        value = mb_read_words[src_addr[s][MB_CFG_IDX_W+1:2]];
+      end else if (hit_win_src[s]) begin
+        value = window;
+      end else begin
+        unique case (src_addr[s])
+          ADDR_MB_STATUS:      value = status_word;
+          ADDR_MB_MEM_STATUS0: value = mem_status_lo;
+          ADDR_MB_MEM_STATUS1: value = mem_status_hi;
+          ADDR_MB_FIRST_FAIL:  value = first_fail_word;
+          ADDR_MB_FIRST_ADDR:  value[MB_ADDR_W-1:0] = i_first.addr;
+          ADDR_MB_RUN_LEN:     value = i_run_len;
+          ADDR_MB_CYCLES:      value = i_cycles;
+          default:             value = '0;
+        endcase
+      end
     end
+
+    assign rd_value_src[s] = value;
   end
+
+  assign o_apb_rd_value = rd_value_src[BANK_APB];
+  assign o_tap_rd_value = rd_value_src[BANK_TAP];
 
   // ==========================================================================
   // Assertions
