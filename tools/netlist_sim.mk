@@ -8,7 +8,7 @@ NETSIM_IF_TEST ?= if_slices_n2
 NETSIM_MB_TEST ?= mb_rep1
 NETSIM_NETLIST ?= $(SYNTH_OUT)/nsn_top_syn.v
 NETSIM_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
-NETSIM_CONTROLS := 30
+NETSIM_CONTROLS := 39
 
 # The save buffer macros run on the testbench's model, never on the PDK's
 NETSIM_MACROS   = $(ROOT)/rtl/nsn_ram_bank.sv $(TB_DIR)/tb_fakeram.sv
