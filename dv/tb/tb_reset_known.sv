@@ -40,6 +40,12 @@ module tb_reset_known;
   logic         done, pass_rail, fail_rail, busy, irq;
   logic         if_pass_rail, if_fail_rail, if_toggle;
   logic         pwr_req, otp_req;
+  logic         rep_rst_n, rep_si, rep_shift, rep_capture, rep_update;
+  logic         mb_valid, mb_write, mb_data, mb_mark, mb_query, mb_clear, mb_merge;
+  logic         mb_row_fast;
+  logic [  1:0] mb_bg;
+  logic [ 15:0] mb_addr;
+  logic [  3:0] mb_en;
   logic [ 15:0] otp_addr;
   logic [127:0] chain_si;
   logic [  3:0] cut_clk, scan_en;
@@ -100,6 +106,25 @@ module tb_reset_known;
       .o_if_toggle    (if_toggle),
       .o_pwr_req      (pwr_req),
       .i_pwr_gnt      (1'b0),
+      .i_rep_rst_n    (rst_n),
+      .o_rep_rst_n    (rep_rst_n),
+      .o_mb_valid     (mb_valid),
+      .o_mb_write     (mb_write),
+      .o_mb_data      (mb_data),
+      .o_mb_bg        (mb_bg),
+      .o_mb_mark      (mb_mark),
+      .o_mb_query     (mb_query),
+      .o_mb_clear     (mb_clear),
+      .o_mb_merge     (mb_merge),
+      .o_mb_row_fast  (mb_row_fast),
+      .o_mb_addr      (mb_addr),
+      .o_mb_en        (mb_en),
+      .i_mb_fail      ('0),
+      .o_rep_si       (rep_si),
+      .o_rep_shift    (rep_shift),
+      .o_rep_capture  (rep_capture),
+      .o_rep_update   (rep_update),
+      .i_rep_so       (1'b0),
       .o_otp_req      (otp_req),
       .o_otp_addr     (otp_addr),
       .i_otp_gnt      (1'b0),
@@ -198,19 +223,26 @@ module tb_reset_known;
   // ==========================================================================
   // Control outputs
   // ==========================================================================
-  // One flag per control output, in the order of the names below
-  localparam int unsigned NUM_CONTROLS = 30;
+  // One flag per control output, in the order of the names below. The
+  // memory BIST strobes, enables and repair chain strobes are controls, and
+  // the operation fields that o_mb_valid qualifies are data.
+  localparam int unsigned NUM_CONTROLS = 39;
   localparam string CONTROL_NAMES[NUM_CONTROLS] = '{
       "o_tdo_en", "o_pready", "o_pslverr", "o_done", "o_pass_rail", "o_fail_rail",
       "o_busy", "o_irq", "o_pwr_req", "o_otp_req", "o_cut_clk", "o_scan_en",
       "o_test_mode", "o_xb_sel", "o_tp_en", "o_part_rst_n", "o_tester_strobe",
       "o_part_awready", "o_ic_awvalid", "o_part_wready", "o_ic_wvalid", "o_ic_bready",
       "o_part_bvalid", "o_part_arready", "o_ic_arvalid", "o_ic_rready", "o_part_rvalid",
-      "o_if_pass_rail", "o_if_fail_rail", "o_if_toggle"
+      "o_if_pass_rail", "o_if_fail_rail", "o_if_toggle", "o_rep_rst_n", "o_mb_valid",
+      "o_mb_query", "o_mb_clear", "o_mb_merge", "o_mb_en", "o_rep_shift", "o_rep_capture",
+      "o_rep_update"
   };
 
   function automatic logic [NUM_CONTROLS-1:0] controls_unknown();
     return {
+      $isunknown(rep_update), $isunknown(rep_capture), $isunknown(rep_shift),
+      $isunknown(mb_en), $isunknown(mb_merge), $isunknown(mb_clear), $isunknown(mb_query),
+      $isunknown(mb_valid), $isunknown(rep_rst_n),
       $isunknown(if_toggle), $isunknown(if_fail_rail), $isunknown(if_pass_rail),
       $isunknown(part_rvalid), $isunknown(ic_rready), $isunknown(ic_arvalid),
       $isunknown(part_arready), $isunknown(part_bvalid), $isunknown(ic_bready),
@@ -224,14 +256,16 @@ module tb_reset_known;
   endfunction
 
   // Data outputs are reported, not judged
-  localparam int unsigned NUM_DATA = 7;
+  localparam int unsigned NUM_DATA = 9;
   localparam string DATA_NAMES[NUM_DATA] = '{
       "o_tdo", "o_prdata", "o_otp_addr", "o_chain_si", "o_xb_rnd and o_tp_rnd",
-      "o_tester_so", "AXI payloads"
+      "o_tester_so", "AXI payloads", "memory BIST operation fields", "o_rep_si"
   };
 
   function automatic logic [NUM_DATA-1:0] data_unknown();
     return {
+      $isunknown(rep_si),
+      $isunknown({mb_write, mb_data, mb_bg, mb_mark, mb_row_fast, mb_addr}),
       $isunknown({ic_awid, ic_awaddr, ic_awlen, ic_awsize, ic_awburst, ic_awlock,
                   ic_awcache, ic_awprot, ic_awqos, ic_wdata, ic_wstrb, ic_wlast,
                   part_bid, part_bresp, ic_arid, ic_araddr, ic_arlen, ic_arsize,

@@ -30,5 +30,11 @@ rtl/nsn_tap.sv
 rtl/nsn_acc_cdc.sv
 rtl/nsn_acc_mb.sv
 rtl/nsn_acc.sv
+rtl/nsn_mbist_span.sv
+rtl/nsn_mbist_len.sv
+rtl/nsn_mbist_seq.sv
+rtl/nsn_mbist_chk.sv
+rtl/nsn_mbist_chain.sv
+rtl/nsn_mbist.sv
 rtl/nsn_top.sv
 dv/unit/tb_nsn_params.sv
