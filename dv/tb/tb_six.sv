@@ -21,6 +21,14 @@ module tb_six;
   localparam int unsigned EXP_CHECK = 11;
   localparam int unsigned EXP_NUM_CKPTS = 12;
   localparam int unsigned EXP_CKPT0 = 13;
+  localparam int unsigned NUM_CASES = 2;
+
+  // Only fixture memory 0, collared inside the CUT, is on each block's bus.
+  // The one-port memories of the top-level testbench are left out, so every
+  // block is built with one collar.
+  localparam int unsigned SIX_NUM_MEMS = 1;
+  localparam logic [79:0] SIX_MEM_AW = 80'($clog2(MB_DEPTH[0]));
+  localparam int MB_BLOCK = 2;
 
   // ==========================================================================
   // Scaled watchdog limits
@@ -100,6 +108,7 @@ module tb_six;
   logic trst_n = 1'b1;
   logic arb_rst_n = 1'b0;
   logic pwr_good = 1'b0;
+  logic rep_rst_n = 1'b1;
 
   // Power-up: the resets fall before the first clock edge
   initial begin
@@ -107,6 +116,7 @@ module tb_six;
     rst_n     = 1'b0;
     axi_rst_n = 1'b0;
     trst_n    = 1'b0;
+    rep_rst_n = 1'b0;
   end
 
   logic [NUM_BLOCKS-1:0] blk_req;  // o_pwr_req of each block
@@ -131,8 +141,12 @@ module tb_six;
   // ==========================================================================
   string test_name = "";
   string otp_path = "";
-  string exp_path = "";
-  logic [63:0] exp_words[EXP_WORDS];
+  string exp_path[NUM_CASES];
+  string mb_path = "";
+  string mb_otp_path = "";
+  logic [63:0] exp_words[NUM_CASES][EXP_WORDS];
+  int unsigned block_case[NUM_BLOCKS];  // 1 for the block with the MBIST image
+  logic [63:0] mb_result[string];  // model results of the MBIST case by key
   int stuck = 0;
   longint unsigned start_wdog = START_WDOG_NEW;
   longint unsigned run_wdog = RUN_WDOG_SCALED;
@@ -261,7 +275,25 @@ module tb_six;
       .i_cfg_wdata('0),
       .o_det_valid(),
       .o_peak_bin (),
-      .o_crc      ()
+      .o_crc      (),
+      .i_rep_rst_n  (1'b0),
+      .i_mb_valid   (1'b0),
+      .i_mb_write   (1'b0),
+      .i_mb_data    (1'b0),
+      .i_mb_bg      (2'd0),
+      .i_mb_mark    (1'b0),
+      .i_mb_query   (1'b0),
+      .i_mb_clear   (1'b0),
+      .i_mb_merge   (1'b0),
+      .i_mb_row_fast(1'b0),
+      .i_mb_addr    (16'd0),
+      .i_mb_en      (1'b0),
+      .o_mb_fail    (),
+      .i_rep_si     (1'b0),
+      .i_rep_shift  (1'b0),
+      .i_rep_capture(1'b0),
+      .i_rep_update (1'b0),
+      .o_rep_so     ()
   );
 `endif
 
@@ -299,6 +331,26 @@ module tb_six;
     logic                          block_in_reset;
     logic                          req_stuck = 1'b0;
     int unsigned                   high_edges = 0;
+
+    // Memory BIST bus and repair chain of the one collar
+    logic                          cut_rep_rst_n;
+    logic                          mb_valid;
+    logic                          mb_write;
+    logic                          mb_data;
+    logic        [            1:0] mb_bg;
+    logic                          mb_mark;
+    logic                          mb_query;
+    logic                          mb_clear;
+    logic                          mb_merge;
+    logic                          mb_row_fast;
+    logic        [           15:0] mb_addr;
+    logic        [SIX_NUM_MEMS-1:0] mb_en;
+    logic        [SIX_NUM_MEMS-1:0] mb_fail;
+    logic                          rep_si;
+    logic                          rep_so;
+    logic                          rep_shift;
+    logic                          rep_capture;
+    logic                          rep_update;
 
     always @(posedge clk) begin
       high_edges <= rst_n ? high_edges + 1 : 0;
@@ -346,7 +398,10 @@ module tb_six;
         .o_cfg_wdata (wl_cfg_wdata)
     );
 
-    nsn_top u_dut (
+    nsn_top #(
+        .NUM_MEMS(SIX_NUM_MEMS),
+        .MEM_AW  (SIX_MEM_AW)
+    ) u_dut (
         .i_clk          (clk),
         .i_rst_n        (rst_n),
         .i_axi_rst_n    (axi_rst_n & axi_hold_n[k]),
@@ -473,7 +528,26 @@ module tb_six;
         .o_part_rresp   (),
         .o_part_rlast   (),
         .o_part_rvalid  (),
-        .i_part_rready  (1'b1)
+        .i_part_rready  (1'b1),
+        .i_rep_rst_n    (rep_rst_n),
+        .o_rep_rst_n    (cut_rep_rst_n),
+        .o_mb_valid     (mb_valid),
+        .o_mb_write     (mb_write),
+        .o_mb_data      (mb_data),
+        .o_mb_bg        (mb_bg),
+        .o_mb_mark      (mb_mark),
+        .o_mb_query     (mb_query),
+        .o_mb_clear     (mb_clear),
+        .o_mb_merge     (mb_merge),
+        .o_mb_row_fast  (mb_row_fast),
+        .o_mb_addr      (mb_addr),
+        .o_mb_en        (mb_en),
+        .i_mb_fail      (mb_fail),
+        .o_rep_si       (rep_si),
+        .o_rep_shift    (rep_shift),
+        .o_rep_capture  (rep_capture),
+        .o_rep_update   (rep_update),
+        .i_rep_so       (rep_so)
     );
 
     // Partition clock
@@ -481,7 +555,10 @@ module tb_six;
     // reads its state and clocking six netlists took most of the run time.
     // They run in test mode and for PART_SETTLE_CYCLES after each change of
     // test mode or partition reset, so that the reset and the resume still
-    // reach the partition. With the workload on they also run while the
+    // reach the partition. The collar and its repair stage run on these
+    // clocks too, so they also run while a collar enable or a chain strobe
+    // is high and for PART_SETTLE_CYCLES after, which covers the collar's
+    // fail pipeline. With the workload on they also run while the
     // block holds its grant and for IF_WORKLOAD_CYCLES after the workload
     // starts and after each release, so every save finds state that the
     // workload changed. The gate moves in the middle of the low phase, where
@@ -497,7 +574,8 @@ module tb_six;
 
     always @(negedge clk) begin
       #(CLK_HALF_PS / 2);
-      if (test_mode[k] !== test_mode_last || part_rst_n !== part_rst_last) begin
+      if (test_mode[k] !== test_mode_last || part_rst_n !== part_rst_last ||
+          mb_en !== '0 || rep_shift !== 1'b0 || rep_capture !== 1'b0 || rep_update !== 1'b0) begin
         settle = PART_SETTLE_CYCLES;
       end else if (settle != 0) begin
         settle--;
@@ -535,7 +613,25 @@ module tb_six;
         .i_cfg_wdata(wl_drive ? wl_cfg_wdata : 32'd0),
         .o_det_valid(),
         .o_peak_bin (),
-        .o_crc      ()
+        .o_crc      (),
+        .i_rep_rst_n  (cut_rep_rst_n),
+        .i_mb_valid   (mb_valid),
+        .i_mb_write   (mb_write),
+        .i_mb_data    (mb_data),
+        .i_mb_bg      (mb_bg),
+        .i_mb_mark    (mb_mark),
+        .i_mb_query   (mb_query),
+        .i_mb_clear   (mb_clear),
+        .i_mb_merge   (mb_merge),
+        .i_mb_row_fast(mb_row_fast),
+        .i_mb_addr    (mb_addr),
+        .i_mb_en      (mb_en[0]),
+        .o_mb_fail    (mb_fail[0]),
+        .i_rep_si     (rep_si),
+        .i_rep_shift  (rep_shift),
+        .i_rep_capture(rep_capture),
+        .i_rep_update (rep_update),
+        .o_rep_so     (rep_so)
     );
 
     // ADC data is random, its valid strobe high in test mode as the model
@@ -575,16 +671,63 @@ module tb_six;
     // ------------------------------------------------------------------------
     // Per-block steps, requested by the main sequence
     // ------------------------------------------------------------------------
+    // The MBIST scenarios give block MB_BLOCK its own image
     initial begin
-      if (!$value$plusargs("OTP0=%s", otp_path)) begin
+      string path;
+      if (!$value$plusargs("OTP0=%s", path)) begin
         $fatal(1, "tb_six needs +OTP0");
       end
-      u_otp.load_image(otp_path);
+      if (k == MB_BLOCK) void'($value$plusargs("OTP1=%s", path));
+      u_otp.load_image(path);
+    end
+
+    // ------------------------------------------------------------------------
+    // Memory BIST phase seen on the bus
+    // ------------------------------------------------------------------------
+    // The phase runs from the first clear strobe of a run to the last cycle
+    // with a collar enable or a strobe high. The repair load before it moves
+    // only the chain. Every run starts from power good, so the counts start
+    // there too.
+    longint unsigned mb_first = 0;
+    longint unsigned mb_last = 0;
+    int unsigned     mb_clears = 0;
+    int unsigned     mb_merges = 0;
+    int unsigned     mb_reads = 0;
+    int unsigned     mb_fails = 0;
+
+    always @(posedge clk) begin
+      if (pwr_good !== 1'b1) begin
+        mb_clears = 0;
+        mb_merges = 0;
+        mb_reads  = 0;
+        mb_fails  = 0;
+      end else begin
+        if (mb_clear === 1'b1) begin
+          if (mb_clears == 0) mb_first = cycle;
+          mb_clears++;
+        end
+        if (mb_merge === 1'b1) mb_merges++;
+        if (mb_valid === 1'b1 && mb_write === 1'b0 && mb_mark === 1'b0) mb_reads++;
+        if (mb_fail !== '0) mb_fails++;
+        if (mb_clears != 0 &&
+            (mb_en !== '0 || {mb_valid, mb_query, mb_clear, mb_merge} !== '0)) begin
+          mb_last = cycle;
+        end
+      end
     end
 
     always begin : setup_block
       logic [31:0] value;
       wait (setup_req[k]);
+
+      // The repair load after power-up holds STATUS.BUSY, and the watchdog
+      // writes are refused until it ends
+      for (int n = 0; n < 2000; n++) begin
+        u_apb.read_ok(REG_STATUS, value);
+        if (!value[ST_BUSY]) break;
+      end
+      if (value[ST_BUSY]) fail($sformatf("block %0d still busy before its set-up", k));
+
       u_apb.write_ok(REG_START_WDOG, 32'(start_wdog));
       u_apb.write_ok(REG_RUN_WDOG, 32'(run_wdog));
       u_apb.read_ok(REG_START_WDOG, value);
@@ -611,13 +754,22 @@ module tb_six;
     end
 
     always begin : check_block
-      logic  [31:0] status;
-      logic  [31:0] low;
-      logic  [31:0] high;
-      logic  [31:0] ckpt_count;
-      logic  [31:0] pat_done;
-      string        name;
+      logic            [31:0] status;
+      logic            [31:0] low;
+      logic            [31:0] high;
+      logic            [31:0] ckpt_count;
+      logic            [31:0] pat_done;
+      logic            [31:0] value;
+      logic            [15:0] test_set;
+      logic            [15:0] merge_set;
+      longint unsigned        test_len;
+      longint unsigned        verify_len;
+      longint unsigned        phase_len;
+      longint unsigned        span;
+      int unsigned            c;
+      string                  name;
       wait (check_req[k]);
+      c    = block_case[k];
       name = $sformatf("run %0d block %0d", run_index, k);
       expect_eq({name, " o_done"}, 64'(done[k]), 64'(1));
       u_apb.read_ok(REG_STATUS, status);
@@ -633,10 +785,46 @@ module tb_six;
           expect_eq({name, " rails"}, 64'({pass_rail[k], fail_rail[k]}), 64'(RAILS_PASS));
           expect_eq({name, " STATUS.PASS"}, 64'(status[ST_PASS]), 64'(1));
           expect_eq({name, " STATUS.REASON"}, 64'(status[ST_REASON_LSB+:4]),
-                    exp_words[EXP_REASON]);
-          expect_eq({name, " MISR"}, {high, low}, exp_words[EXP_MISR]);
-          expect_eq({name, " CKPT_COUNT"}, 64'(ckpt_count[15:0]), exp_words[EXP_CKPT_COUNT]);
-          expect_eq({name, " PAT_DONE"}, 64'(pat_done[19:0]), exp_words[EXP_PAT_DONE]);
+                    exp_words[c][EXP_REASON]);
+          expect_eq({name, " MISR"}, {high, low}, exp_words[c][EXP_MISR]);
+          expect_eq({name, " CKPT_COUNT"}, 64'(ckpt_count[15:0]), exp_words[c][EXP_CKPT_COUNT]);
+          expect_eq({name, " PAT_DONE"}, 64'(pat_done[19:0]), exp_words[c][EXP_PAT_DONE]);
+
+          // MBIST registers against the model, and the phase time on the bus
+          // and in MB_CYCLES against the pass lengths of the specification
+          if (c == 1) begin
+            u_apb.read_ok(REG_MB_STATUS, value);
+            expect_eq({name, " MB_STATUS"}, 64'(value) & mb_result["STATUS_CARE"],
+                      mb_result["STATUS"] & mb_result["STATUS_CARE"]);
+            u_apb.read_ok(REG_MB_MEM_STATUS0, value);
+            expect_eq({name, " MB_MEM_STATUS0"}, 64'(value), mb_result["MEM_STATUS0"]);
+            u_apb.read_ok(REG_MB_FIRST_FAIL, value);
+            expect_eq({name, " MB_FIRST_FAIL"}, 64'(value), mb_result["FIRST_FAIL"]);
+            if (mb_result.exists("FIRST_ADDR")) begin
+              u_apb.read_ok(REG_MB_FIRST_ADDR, value);
+              expect_eq({name, " MB_FIRST_ADDR"}, 64'(value), mb_result["FIRST_ADDR"]);
+            end
+            u_apb.read_ok(REG_MB_RUN_LEN, value);
+            expect_eq({name, " MB_RUN_LEN"}, 64'(value), mb_result["RUN_LEN"]);
+            expect_eq({name, " MB_RUN_LEN against the formula"}, 64'(value), mb_run_len());
+            u_apb.read_ok(REG_MB_CYCLES, value);
+            expect_eq({name, " MB_CYCLES"}, 64'(value), mb_result["CYCLES"]);
+
+            test_set   = mb_test_set();
+            merge_set  = mb_result["MERGE_SET"][15:0];
+            test_len   = mb_pass_len(test_set);
+            verify_len = (merge_set != 0) ? mb_pass_len(merge_set) : 0;
+            phase_len  = test_len + ((merge_set != 0) ? 1 + verify_len : 0);
+            span       = (mb_clears != 0) ? mb_last - mb_first + 1 : 0;
+            expect_eq({name, " tested memories"}, 64'(test_set), mb_result["TEST_SET"]);
+            expect_eq({name, " MB_CYCLES against the formula"}, 64'(value), phase_len);
+            expect_eq({name, " MBIST phase on the bus"}, span, phase_len);
+            expect_eq({name, " clear strobes"}, 64'(mb_clears), (merge_set != 0) ? 64'(2) : 64'(1));
+            expect_eq({name, " merge strobes"}, 64'(mb_merges), (merge_set != 0) ? 64'(1) : 64'(0));
+            $display("RESULT: %s: MBIST phase %0d cycles on the bus, MB_CYCLES %0d, formula %0d (test pass %0d, verify pass %0d), model %0d; %0d reads, %0d cycles with a fail bit",
+                     name, span, value, phase_len, test_len, verify_len, mb_result["CYCLES"], mb_reads,
+                     mb_fails);
+          end
         end
 
         // Never granted: the run ends before test mode with cleared results
@@ -657,13 +845,14 @@ module tb_six;
           expect_eq({name, " STATUS.PASS"}, 64'(status[ST_PASS]), 64'(0));
           expect_eq({name, " STATUS.REASON"}, 64'(status[ST_REASON_LSB+:4]),
                     64'(REASON_RUN_WDOG));
-          expect_eq({name, " MISR"}, {high, low}, exp_words[EXP_MISR]);
-          expect_eq({name, " CKPT_COUNT"}, 64'(ckpt_count[15:0]), exp_words[EXP_CKPT_COUNT]);
-          expect_eq({name, " PAT_DONE"}, 64'(pat_done[19:0]), exp_words[EXP_PAT_DONE]);
+          expect_eq({name, " MISR"}, {high, low}, exp_words[c][EXP_MISR]);
+          expect_eq({name, " CKPT_COUNT"}, 64'(ckpt_count[15:0]), exp_words[c][EXP_CKPT_COUNT]);
+          expect_eq({name, " PAT_DONE"}, 64'(pat_done[19:0]), exp_words[c][EXP_PAT_DONE]);
         end
 
         default: fail({name, " has no expected outcome"});
       endcase
+      if (c == 0) expect_eq({name, " MBIST clear strobes"}, 64'(mb_clears), 64'(0));
 
       $display("RESULT: %s: verdict %0d cycles after the start, %s, reason %0d, expected %s, MISR %016h",
                name, done_cycle[k] - start_cycle, status[ST_PASS] ? "pass" : "fail",
@@ -692,7 +881,7 @@ module tb_six;
         end
       end
       for (int unsigned w = 0; w < CUT_MEM_WORDS; w++) begin
-        if ($isunknown(u_cut.u_hist.mem_r[w])) begin
+        if ($isunknown(u_cut.u_hist.u_ram.mem_r[w])) begin
           fail($sformatf("block %0d: memory word %0d unknown at the enable", k, w));
           return;
         end
@@ -774,13 +963,13 @@ module tb_six;
           u_apb.read_ok(REG_CKPT_BUF + entry, low);
           u_apb.read_ok(REG_CKPT_BUF + entry + 12'd4, high);
           expect_eq($sformatf("%s CKPT_BUF checkpoint %0d", name, ckpts - 1), {high, low},
-                    exp_words[EXP_CKPT0+ckpts-1]);
+                    exp_words[block_case[k]][EXP_CKPT0+ckpts-1]);
           if (in_session != if_per_session - 1) begin
             u_apb.read_ok(REG_CKPT_COUNT, value);
             expect_eq({name, " CKPT_COUNT"}, 64'(value[15:0]), 64'(ckpts));
             u_apb.read_ok(REG_MISR_LO, low);
             u_apb.read_ok(REG_MISR_HI, high);
-            expect_eq({name, " MISR"}, {high, low}, exp_words[EXP_CKPT0+ckpts-1]);
+            expect_eq({name, " MISR"}, {high, low}, exp_words[block_case[k]][EXP_CKPT0+ckpts-1]);
           end else begin
             u_apb.read_ok(REG_IF_SESSIONS, value);
             expect_eq({name, " IF_SESSIONS"}, 64'(value), 64'(handled / if_per_session + 1));
@@ -1229,6 +1418,104 @@ module tb_six;
   endtask
 
   // ==========================================================================
+  // Memory BIST case
+  // ==========================================================================
+  task automatic load_mb_result(input string path);
+    int          fd;
+    string       key;
+    string       line;
+    logic [63:0] value;
+    string       keys[] = '{"VERDICT", "REASON", "NUM_MEMS", "STATUS", "STATUS_CARE", "MEM_STATUS0",
+                            "FIRST_FAIL", "CYCLES", "RUN_LEN", "TEST_SET", "MERGE_SET"};
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "MBIST: cannot open %s", path);
+    while ($fgets(line, fd)) begin
+      if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
+      if ($sscanf(line, "%s %h", key, value) != 2) $fatal(1, "MBIST: unparsed line in %s: %s", path, line);
+      mb_result[key] = value;
+    end
+    $fclose(fd);
+    foreach (keys[n]) begin
+      if (!mb_result.exists(keys[n])) $fatal(1, "MBIST: %s has no %s", path, keys[n]);
+    end
+    if (mb_result["NUM_MEMS"] != SIX_NUM_MEMS || mb_result["VERDICT"] != 1) begin
+      $fatal(1, "EXPECT: the MBIST case must pass with %0d memory", SIX_NUM_MEMS);
+    end
+  endtask
+
+  // Faults of the case in memory 0 of the MBIST block, in the memory model's terms
+  task automatic load_faults(input string path);
+    int          fd;
+    string       line;
+    logic [31:0] f[7];
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "MBIST: cannot open %s", path);
+    while ($fgets(line, fd)) begin
+      if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
+      if ($sscanf(line, "%h %h %h %h %h %h %h", f[0], f[1], f[2], f[3], f[4], f[5], f[6]) != 7 ||
+          f[0] != 0) begin
+        $fatal(1, "MBIST: fault line not for memory 0 in %s: %s", path, line);
+      end
+      unique case (f[1])
+        0: g_block[MB_BLOCK].u_cut.u_hist.u_ram.add_sa(f[2], f[3], f[4][0]);
+        1: g_block[MB_BLOCK].u_cut.u_hist.u_ram.add_tf(f[2], f[3], f[4][0]);
+        2: g_block[MB_BLOCK].u_cut.u_hist.u_ram.add_cf(f[2], f[3], f[4][0], f[5], f[6] >> 1, f[6][0]);
+        3: g_block[MB_BLOCK].u_cut.u_hist.u_ram.add_af(f[2], f[4]);
+        default: $fatal(1, "MBIST: fault kind %0d in %s", f[1], path);
+      endcase
+    end
+    $fclose(fd);
+  endtask
+
+  // MBIST descriptor word n in the image of the MBIST block
+  function automatic logic [31:0] mb_cfg(input int unsigned n);
+    return g_block[MB_BLOCK].u_otp.mem[16'h0100-16'd64+16'(n)][31:0];
+  endfunction
+
+  function automatic logic [15:0] mb_test_set();
+    return mb_cfg(6)[15:0] & 16'((1 << SIX_NUM_MEMS) - 1);
+  endfunction
+
+  // Pass length T(S) of the specification for the memories of set
+  function automatic longint unsigned mb_pass_len(input logic [15:0] set);
+    logic            [15:0] element;
+    int unsigned            backgrounds;
+    int unsigned            ops;
+    int unsigned            pause_units;
+    int unsigned            members;
+    int unsigned            width;
+    longint unsigned        total;
+
+    backgrounds = $countones(mb_cfg(0)[11:8]);
+    ops         = 0;
+    pause_units = 0;
+    for (int e = 0; e < 8; e++) begin
+      element = mb_cfg(1 + e / 2)[16*(e%2)+:16];
+      if (element[15:14] inside {2'd1, 2'd2}) ops += 32'(element[13:12]) + 1;
+      if (element[15:14] == 2'd3) pause_units += 32'(element[13:0]);
+    end
+
+    total = 1;
+    for (int g = 0; g < 4; g++) begin
+      members = 0;
+      width   = 0;
+      for (int m = 0; m < SIX_NUM_MEMS; m++) begin
+        if (set[m] && mb_cfg(5)[2*m+:2] == 2'(g)) begin
+          members++;
+          if (32'(SIX_MEM_AW[5*m+:5]) > width) width = 32'(SIX_MEM_AW[5*m+:5]);
+        end
+      end
+      if (members != 0) total += mb_group_len(1 << width, ops, pause_units, backgrounds, members);
+    end
+    return total + 2 + MBIST_LAT;
+  endfunction
+
+  // Run length R of a run with MBIST content alone
+  function automatic longint unsigned mb_run_len();
+    return 2 * mb_pass_len(mb_test_set()) + 1 + 96 * SIX_NUM_MEMS + 64;
+  endfunction
+
+  // ==========================================================================
   // Main sequence
   // ==========================================================================
   task automatic wait_cycles(input int unsigned n);
@@ -1368,7 +1655,7 @@ module tb_six;
     case_ckpt_interval = word[15:0];
     word               = g_block[0].u_otp.mem[16'h0100+16'd6];
     case_soft_shifts   = word[15:0];
-    if_num_ckpts       = 32'(exp_words[EXP_NUM_CKPTS]);
+    if_num_ckpts       = 32'(exp_words[0][EXP_NUM_CKPTS]);
     if (case_ckpt_interval == 0 || if_num_ckpts == 0) begin
       $fatal(1, "EXPECT: the in-field scenarios need a case with checkpoints");
     end
@@ -1608,13 +1895,14 @@ module tb_six;
   endtask
 
   initial begin : main
+    logic [63:0]     words   [EXP_WORDS];
     int unsigned     value;
     longint unsigned limit;
     longint unsigned case_run;
 
     if (!$value$plusargs("TEST=%s", test_name)) $fatal(1, "tb_six needs +TEST");
     void'($value$plusargs("OTP0=%s", otp_path));
-    if (!$value$plusargs("EXP0=%s", exp_path)) begin
+    if (!$value$plusargs("EXP0=%s", exp_path[0])) begin
       $fatal(1, "tb_six needs +EXP0");
     end
     if (!$value$plusargs("RUN_CYCLES=%d", case_run)) begin
@@ -1631,6 +1919,7 @@ module tb_six;
     if (test_name == "six_share") stuck = 2;
     if (test_name == "six_req_high") stuck = 2;
     if (test_name == "six_req_pwrup") stuck = 3;
+    if (test_name == "six_mb_share") stuck = 4;
     if ($value$plusargs("SIX_STUCK=%d", value)) stuck = value;
     if ($value$plusargs("SIX_START_WDOG=%d", value)) start_wdog = value;
     if ($value$plusargs("SIX_RUN_WDOG=%d", value)) run_wdog = value;
@@ -1638,13 +1927,18 @@ module tb_six;
     if (run_wdog > RUN_WDOG_SCALED) begin
       $fatal(1, "EXPECT: RUN_WDOG %0d above the scaled reset value %0d", run_wdog, RUN_WDOG_SCALED);
     end
-    for (int n = 0; n < EXP_WORDS; n++) exp_words[n] = 'x;
-    $readmemh(exp_path, exp_words);
-    for (int n = 0; n <= EXP_CHECK; n++) begin
-      if ($isunknown(exp_words[n])) $fatal(1, "EXPECT: word %0d missing in %s", n, exp_path);
-    end
-    if (exp_words[EXP_VERDICT] != 1) begin
-      $fatal(1, "EXPECT: the case of tb_six must pass");
+    if (!$value$plusargs("EXP1=%s", exp_path[1])) exp_path[1] = "";
+    for (int c = 0; c < NUM_CASES; c++) begin
+      if (exp_path[c] == "") continue;
+      for (int n = 0; n < EXP_WORDS; n++) words[n] = 'x;
+      $readmemh(exp_path[c], words);
+      exp_words[c] = words;
+      for (int n = 0; n <= EXP_CHECK; n++) begin
+        if ($isunknown(exp_words[c][n])) $fatal(1, "EXPECT: word %0d missing in %s", n, exp_path[c]);
+      end
+      if (exp_words[c][EXP_VERDICT] != 1) begin
+        $fatal(1, "EXPECT: the cases of tb_six must pass");
+      end
     end
     if (!$value$plusargs("WINDOW=%d", window_cycles) && test_name.substr(0, 6) == "six_if_") begin
       $fatal(1, "tb_six needs +WINDOW, the model's capture window of the case");
@@ -1658,6 +1952,7 @@ module tb_six;
       req_stuck_pwrup[k] = 1'b0;
       expect_out[k]      = OUT_PASS;
       expect_source[k]   = SOURCE_PWR_GOOD;
+      block_case[k]      = 0;
       if_member[k]       = 1'b0;
       if_req[k]          = 1'b0;
       if_stop_req[k]     = 1'b0;
@@ -1679,8 +1974,29 @@ module tb_six;
     axi_rst_n = 1'b1;
     trst_n    = 1'b1;
     rst_n     = 1'b1;
+    rep_rst_n = 1'b1;
     arb_rst_n = 1'b1;
     wait_cycles(20);
+
+    // The MBIST scenarios give block MB_BLOCK its own case, read once the
+    // images are loaded
+    if (test_name.substr(0, 5) == "six_mb") begin
+      if (exp_path[1] == "" || !$value$plusargs("OTP1=%s", mb_otp_path) ||
+          !$value$plusargs("MB1=%s", mb_path)) begin
+        $fatal(1, "%s needs +OTP1, +EXP1 and +MB1 of the MBIST case", test_name);
+      end
+      if (stuck == MB_BLOCK) $fatal(1, "the stuck block of %s runs key-on", test_name);
+      block_case[MB_BLOCK] = 1;
+      load_mb_result({mb_path, "/mb_result.txt"});
+      load_faults({mb_path, "/mb_faults.hex"});
+      if (mb_cfg(0)[1:0] != CONTENT_MBIST || mb_run_len() > run_wdog) begin
+        $fatal(1, "EXPECT: the MBIST case needs MBIST content and a run length within RUN_WDOG %0d",
+               run_wdog);
+      end
+      $display("TEST: block %0d runs the MBIST case, run length %0d", MB_BLOCK, mb_run_len());
+    end else if ($value$plusargs("OTP1=%s", mb_otp_path)) begin
+      $fatal(1, "%s takes no +OTP1", test_name);
+    end
 
     case (test_name)
       // every block good, then one block's OTP never answers, so it fails by
@@ -1736,6 +2052,17 @@ module tb_six;
           expect_eq("first holder after the revoke", 64'(grant_order[0]),
                     64'((stuck + 1) % NUM_BLOCKS));
         end
+      end
+
+      // one block runs an MBIST run among the key-on runs of the others,
+      // then a block whose grant is stuck low fails alone
+      "six_mb_share": begin
+        setup_all();
+        run_all(1, 1'b1);
+        gnt_stuck_low[stuck] = 1'b1;
+        expect_out[stuck]    = OUT_START_WDOG;
+        setup_all();
+        run_all(2, 1'b0);
       end
 
       // in-field sessions of five blocks at the shortest period that the
