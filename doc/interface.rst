@@ -1763,7 +1763,9 @@ watchdog settings of earlier releases behave as before.
 
 ``R = [(P + 1) x (L + 8) x N + 8 x soft_shifts + 1,024] + 2 x T(all enabled) + 1 + 96 x NUM_MEMS + 64``
 
-The bracket is counted only with LBIST content. The key-on run of the
+A register run with MBIST content alone compares no signature, so it
+needs no GOLDEN_EN and never ends with NO_GOLDEN. The bracket is counted
+only with LBIST content. The key-on run of the
 requirement keeps its LBIST content and its limit. Its descriptor fetch
 reads the seven MBIST descriptor words as well, which adds about 20 cycles
 before the grant. A run that adds MBIST takes the MBIST phase time on top.

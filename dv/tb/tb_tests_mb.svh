@@ -526,6 +526,8 @@ localparam int unsigned MB_HIT_RST = 2;
 localparam int unsigned MB_HIT_AXI_RST = 3;
 localparam int unsigned MB_HIT_TRST = 4;
 localparam int unsigned MB_HIT_REP_RST = 5;
+localparam int unsigned MB_HIT_TRST_INSYS = 6;
+localparam int unsigned MB_HIT_TLR_INSYS = 7;
 
 // Cycles from a pin edge to the last bus strobe: two synchronizer flops,
 // the input register, the key-on manager, the engine and its output flop,
@@ -570,16 +572,21 @@ task automatic test_mb_hit(input int unsigned kind, input bit verify);
   int unsigned     rises_before;
   int unsigned     clears_before;
   logic [3:0]      reason;
+  logic [42:0]     result;
+  bit              run_goes_on;
   string           what;
 
   what = $sformatf("%s in the %s pass", kind == MB_HIT_ABORT ? "abort" : kind == MB_HIT_WDOG ? "run watchdog" :
                    kind == MB_HIT_RST ? "i_rst_n" : kind == MB_HIT_AXI_RST ? "i_axi_rst_n" :
-                   kind == MB_HIT_TRST ? "TRST*" : "i_rep_rst_n", verify ? "verify" : "test");
+                   kind == MB_HIT_TRST ? "TRST*" : kind == MB_HIT_TRST_INSYS ? "TRST* in an in-system run" :
+                   kind == MB_HIT_TLR_INSYS ? "Test-Logic-Reset in an in-system run" : "i_rep_rst_n",
+                   verify ? "verify" : "test");
+  run_goes_on = (kind == MB_HIT_AXI_RST || kind == MB_HIT_TRST_INSYS || kind == MB_HIT_TLR_INSYS);
   mb_load_case();
   if (!mb_result.exists("MERGE_SET") || mb_result["MERGE_SET"] == 0) begin
     $fatal(1, "test %s needs a case with a verify pass", test_name);
   end
-  if (kind != MB_HIT_AXI_RST) mb_trace_on = 1'b0;
+  if (!run_goes_on) mb_trace_on = 1'b0;
   done_before   = done_rises;
   run_merges    = mb_merges;
   clears_before = mb_clears;
@@ -590,7 +597,7 @@ task automatic test_mb_hit(input int unsigned kind, input bit verify);
   if (kind == MB_HIT_WDOG) begin
     u_apb.write_ok(REG_RUN_WDOG, mb_result["RUN_LEN"][31:0]);
   end
-  mb_armed = (kind == MB_HIT_AXI_RST);
+  mb_armed = run_goes_on;
   mb_slot  = -1;
   stim_case = -1;
   if (kind == MB_HIT_TRST) begin
@@ -643,6 +650,15 @@ task automatic test_mb_hit(input int unsigned kind, input bit verify);
       mb_quiet(cycle + MB_PIN_CYCLES + 2, MBIST_LAT + 2);
       u_jtag.reset_trst(3 * TCK_PERIOD_PS);
     end
+    MB_HIT_TRST_INSYS, MB_HIT_TLR_INSYS: begin
+      if (kind == MB_HIT_TRST_INSYS) u_jtag.reset_trst(3 * TCK_PERIOD_PS);
+      else u_jtag.reset_tms();
+      tap_reg(1'b0, REG_MB_STATUS, 32'd0, result);
+      tap_expect_reg($sformatf("TAP read after %s", what), result, 1'b1, 1'b1);
+      if (mb_clears != (verify ? 2 : 1) || done_rises != done_before) begin
+        fail("the TAP access after the reset did not fall in the pass");
+      end
+    end
     default: begin
       @(posedge clk);
       #(DRIVE_SKEW_PS);
@@ -677,8 +693,8 @@ task automatic test_mb_hit(input int unsigned kind, input bit verify);
   if (mb_en !== '0) fail($sformatf("collar enables %b after the verdict", mb_en));
 
   unique case (kind)
-    MB_HIT_AXI_RST: begin
-      if (mb_trace_on && mb_slot >= 0 && mb_slot < mb_slots) fail("phase ended early after i_axi_rst_n");
+    MB_HIT_AXI_RST, MB_HIT_TRST_INSYS, MB_HIT_TLR_INSYS: begin
+      if (mb_trace_on && mb_slot >= 0 && mb_slot < mb_slots) fail($sformatf("phase ended early after %s", what));
       mb_check_case();
     end
     MB_HIT_REP_RST: begin
@@ -955,12 +971,17 @@ task automatic test_mb_refuse_run();
   logic   [42:0]   result;
   logic   [31:0]   cfg0;
   logic   [63:0]   fuse0;
+  int unsigned     clears_before;
   mb_load_case();
   fuse0 = mb_fuse_record(0);
+
+  // A random start state can give clear strobes before the reset, so the
+  // run's own clear is counted from here
+  clears_before = mb_clears;
   fork
     mb_run_case(done_cycle);
     begin
-      while (mb_clears == 0 || mb_clear === 1'b1) @(posedge clk);
+      while (mb_clears == clears_before || mb_clear === 1'b1) @(posedge clk);
       u_apb.read_ok(REG_MB_CFG0, cfg0);
       mb_write_refused("an MB_CFG0 write in a run", REG_MB_CFG0, cfg0 ^ 32'h30);
       mb_write_refused("an MB_CFG5 write in a run", REG_MB_CFG0 + 12'h14, 32'h55);
@@ -1037,6 +1058,349 @@ task automatic test_mb_mblb_repair();
 endtask
 
 // ============================================================================
+// Manufacturing flow through the TAP
+// ============================================================================
+localparam int unsigned MB_TAP_ATE_CFG_SRC = 4;
+
+// ATE_CTRL with all eight command bits, CFG_SRC included
+task automatic mb_tap_ate(input logic [7:0] command, output logic [7:0] result);
+  logic [127:0] out;
+  u_jtag.load_ir(TAP_IR_ATE);
+  u_jtag.shift_dr(128'(command), TAP_ATE_LEN, out);
+  u_jtag.idle(1);
+  u_jtag.shift_dr(128'(0), TAP_ATE_LEN, out);
+  tap_check_form("ATE_CTRL", out, TAP_ATE_LEN, TAP_ATE_DONE, 128'hF8);
+  result = out[7:0];
+endtask
+
+task automatic mb_tap_start(input string what, output int unsigned done_before);
+  logic [7:0] ate;
+  done_before = done_rises;
+  mb_tap_ate(8'((1 << TAP_ATE_START) | (1 << MB_TAP_ATE_CFG_SRC)), ate);
+  expect_eq($sformatf("ATE_CTRL register start of %s: DONE", what), 64'(ate[TAP_ATE_DONE]), 64'(1));
+  expect_eq($sformatf("ATE_CTRL register start of %s: ERROR", what), 64'(ate[TAP_ATE_ERROR]), 64'(0));
+  expect_eq($sformatf("ATE_CTRL register start of %s: LOCKOUT", what), 64'(ate[TAP_ATE_LOCKOUT]), 64'(0));
+endtask
+
+// Result of a register run through ATE_CTRL, STATUS and the rails
+task automatic mb_tap_expect_run(input string what, input logic pass, input logic [3:0] reason);
+  logic [7:0]  ate;
+  logic [31:0] status;
+  mb_tap_ate(8'd0, ate);
+  expect_eq($sformatf("%s: ATE_CTRL RUN_DONE", what), 64'(ate[TAP_ATE_RUN_DONE]), 64'(1));
+  expect_eq($sformatf("%s: ATE_CTRL PASS", what), 64'(ate[TAP_ATE_PASS]), 64'(pass));
+  expect_eq($sformatf("%s: ATE_CTRL TAP_RUN", what), 64'(ate[TAP_ATE_TAP_RUN]), 64'(0));
+  tap_read_ok(REG_STATUS, status);
+  expect_eq($sformatf("%s: STATUS.SOURCE", what), 64'(status[ST_SOURCE_LSB+:2]), 64'(TAP_SOURCE_TAP));
+  mb_expect_verdict(what, pass, reason);
+endtask
+
+// Readout started and read through REG_ACCESS
+task automatic mb_tap_readout(output logic [63:0] records[NUM_MEMS]);
+  logic [31:0] value;
+  logic [31:0] low;
+  bit          ready;
+  tap_write_ok(REG_REP_CTRL, 32'h1 << REP_CTRL_READ);
+  ready = 1'b0;
+  for (int i = 0; i < 50 && !ready; i++) begin
+    tap_read_ok(REG_MB_STATUS, value);
+    ready = value[MB_ST_READ_DONE] && !value[MB_ST_CHAIN_BUSY];
+  end
+  if (!ready) fail("readout from the TAP did not end");
+  for (int k = 0; k < NUM_MEMS; k++) begin
+    tap_read_ok(REG_REP_WIN + 12'(8 * k), low);
+    tap_read_ok(REG_REP_WIN + 12'(8 * k + 4), value);
+    records[k] = {value, low};
+  end
+endtask
+
+// Each found repair moved to the next free entry of its kind
+function automatic logic [63:0] mb_move_entries(input int k, input logic [63:0] record);
+  logic [63:0] moved;
+  moved = record & mb_rec_mask(k);
+  if (MB_SPARE_ROWS[k] >= 2 && moved[15] && !moved[31]) begin
+    moved[31:16] = moved[15:0];
+    moved[15:0]  = '0;
+  end
+  if (MB_SPARE_COLS[k] >= 2 && moved[43] && !moved[55]) begin
+    moved[55:44] = moved[43:32];
+    moved[43:32] = '0;
+  end
+  return moved;
+endfunction
+
+task automatic test_mb_mfg_tap();
+  longint unsigned done_cycle;
+  int unsigned     done_before;
+  int unsigned     reads_before;
+  int unsigned     updates_before;
+  int unsigned     clears_before;
+  int unsigned     merges_before;
+  int unsigned     rises_before;
+  int unsigned     moved;
+  logic [31:0]     cfg[7];
+  logic [31:0]     value;
+  logic [31:0]     word;
+  logic [42:0]     result;
+  logic [63:0]     records[NUM_MEMS];
+  logic [63:0]     window[NUM_MEMS];
+  logic [2:0]      mem_status;
+
+  mb_load_case();
+  if (!mb_result["VERDICT"][0] || !mb_result.exists("MERGE_SET") || mb_result["MERGE_SET"] == 0) begin
+    $fatal(1, "test %s needs a passing case with soft repair", test_name);
+  end
+
+  // configuration through REG_ACCESS
+  for (int n = 0; n < 7; n++) cfg[n] = u_otp.mem[otp_base-16'd64+16'(n)][31:0];
+  cfg[0][1:0] = CONTENT_MBIST;
+  cfg[0][3:2] = 2'd0;
+  cfg[0][4]   = 1'b1;
+  cfg[6]      = cfg[6] & ((32'd1 << NUM_MEMS) - 1);
+  for (int n = 0; n < 7; n++) tap_write_ok(REG_MB_CFG0 + 12'(4 * n), cfg[n]);
+  for (int unsigned n = OFS_DESC_FIRST; n <= OFS_DESC_LAST; n++) begin
+    tap_write_ok(REG_CFG0 + 12'(4 * n), u_otp.mem[otp_base+16'(n)][31:0] & cfg_word_mask(n));
+  end
+  for (int n = 0; n < 7; n++) begin
+    tap_read_ok(REG_MB_CFG0 + 12'(4 * n), value);
+    expect_eq($sformatf("MB_CFG%0d written through the TAP", n), 64'(value), 64'(cfg[n]));
+  end
+
+  // register run with the repair source off
+  reads_before = mb_rep_reads;
+  mb_armed     = 1'b1;
+  mb_slot      = -1;
+  stim_case    = -1;
+  mb_tap_start("the run with the repair source off", done_before);
+  wait_verdict(done_before, done_cycle);
+  repeat (MBIST_LAT + 2) @(posedge clk);
+  mb_armed = 1'b0;
+  if (mb_trace_on && mb_slot < mb_slots) fail($sformatf("phase ended after %0d slots, model %0d", mb_slot, mb_slots));
+  expect_eq("repair-area reads of a run with the repair source off", 64'(mb_rep_reads - reads_before), 64'(0));
+  wait_part_out_of_reset(2000);
+  mb_tap_expect_run("register run with the repair source off", mb_result["VERDICT"][0],
+                    mb_result["REASON"][3:0]);
+  mb_check_registers();
+  mb_check_formulas();
+
+  // soft repair read through the window
+  mb_tap_readout(records);
+  for (int k = 0; k < NUM_MEMS; k++) begin
+    string key = $sformatf("REC%0d", k);
+    if (!mb_result.exists(key)) fail($sformatf("model result has no %s", key));
+    else if (records[k] !== mb_result[key]) begin
+      fail($sformatf("repair record %0d reads 0x%016h over the TAP, model 0x%016h", k, records[k],
+                     mb_result[key]));
+    end
+  end
+
+  // The records go back in other free entries, so that the readout after
+  // the load tells the loaded repair from the soft repair already in use.
+  moved = 0;
+  for (int k = 0; k < NUM_MEMS; k++) begin
+    window[k] = mb_move_entries(k, mb_result[$sformatf("REC%0d", k)]);
+    if (window[k] != (mb_result[$sformatf("REC%0d", k)] & mb_rec_mask(k))) moved++;
+    $display("RESULT: memory %0d: soft repair 0x%016h, written back as 0x%016h", k, records[k], window[k]);
+    tap_write_ok(REG_REP_WIN + 12'(8 * k), window[k][31:0]);
+    tap_write_ok(REG_REP_WIN + 12'(8 * k + 4), window[k][63:32]);
+  end
+  if (moved == 0) fail("no repair entry could be moved, so the load cannot be told apart");
+
+  // load command
+  reads_before   = mb_rep_reads;
+  updates_before = mb_updates;
+  rises_before   = mb_part_rises;
+  done_before    = done_rises;
+  tap_reg(1'b1, REG_REP_CTRL, 32'h1 << REP_CTRL_LOAD, result);
+  tap_expect_reg("REP_CTRL.LOAD through the TAP", result, 1'b0, 1'b0);
+  wait_verdict(done_before, done_cycle);
+  wait_part_out_of_reset(2000);
+  mb_expect_verdict("load command from the TAP", 1'b0, REASON_REP_LOAD);
+  expect_eq("OTP reads of a load command", 64'(mb_rep_reads - reads_before), 64'(0));
+  if (mb_updates == updates_before || mb_part_rises == rises_before ||
+      mb_part_rise_cycle < mb_last_update_cycle) begin
+    fail("no repair update before the partition was released after the load command");
+  end
+  for (int k = 0; k < NUM_MEMS; k++) begin
+    tap_read_ok(REG_REP_WIN + 12'(8 * k), word);
+    tap_read_ok(REG_REP_WIN + 12'(8 * k + 4), value);
+    expect_eq($sformatf("window record %0d after the load", k), {value, word}, window[k]);
+  end
+
+  // register run over the loaded repair
+  cfg[0][3:2] = 2'd2;
+  tap_write_ok(REG_MB_CFG0, cfg[0]);
+  reads_before  = mb_rep_reads;
+  clears_before = mb_clears;
+  merges_before = mb_merges;
+  mb_tap_start("the run with the current repair", done_before);
+  wait_verdict(done_before, done_cycle);
+  wait_part_out_of_reset(2000);
+  mb_tap_expect_run("register run with the current repair", 1'b1, REASON_NONE);
+  expect_eq("repair-area reads of a run with the current repair", 64'(mb_rep_reads - reads_before), 64'(0));
+  expect_eq("clear strobes of a run with a clean test pass", 64'(mb_clears - clears_before), 64'(1));
+  expect_eq("merge strobes of a run with a clean test pass", 64'(mb_merges - merges_before), 64'(0));
+  tap_read_ok(REG_MB_MEM_STATUS0, value);
+  for (int k = 0; k < NUM_MEMS; k++) begin
+    mem_status = (window[k] != '0) ? MEM_PASS_FUSE : MEM_PASS;
+    expect_eq($sformatf("memory %0d status over the loaded repair", k), 64'(value[4*k+:3]), 64'(mem_status));
+  end
+  tap_read_ok(REG_MB_FIRST_FAIL, value);
+  expect_eq("MB_FIRST_FAIL.VALID after a clean run", 64'(value[31]), 64'(0));
+  tap_read_ok(REG_MB_CYCLES, value);
+  expect_eq("MB_CYCLES of one clean pass", 64'(value), mb_pass_len(cfg, cfg[6][15:0]));
+  tap_read_ok(REG_MB_STATUS, value);
+  expect_eq("MB_STATUS flags after the clean run", 64'(value[4:0]),
+            64'((1 << MB_ST_LOADED) | (1 << MB_ST_SOFT_SEEN)));
+
+  // repair in use is the loaded one
+  mb_tap_readout(records);
+  for (int k = 0; k < NUM_MEMS; k++) begin
+    expect_eq($sformatf("repair record %0d after the clean run", k), records[k], window[k] | mb_rec_params(k));
+  end
+endtask
+
+// ============================================================================
+// First access after the other resets
+// ============================================================================
+// i_axi_rst_n alone, then with i_rep_rst_n, with bursts running. The first
+// burst of the partition passes the fence only after the release, and an
+// MBIST register read across the pin release is answered at once.
+longint unsigned mb_first_handshake = 0;
+bit              mb_handshake_watch = 1'b0;
+
+always @(posedge clk) begin
+  if (mb_handshake_watch && mb_first_handshake == 0 &&
+      ((part_awvalid === 1'b1 && part_awready === 1'b1) || (part_arvalid === 1'b1 && part_arready === 1'b1))) begin
+    mb_first_handshake = cycle;
+  end
+end
+
+task automatic test_mb_first_axi();
+  logic [31:0]     value;
+  logic            slverr;
+  int unsigned     reads_before;
+  int unsigned     updates_before;
+  int unsigned     rises_before;
+  longint unsigned release_cycle;
+
+  fence_need_traffic();
+  mb_load_case();
+  u_axi_mgr.issue = 1'b1;
+  fence_wait_bursts(20, 20000, "traffic before the port reset");
+
+  for (int round = 0; round < 2; round++) begin
+    string what = round == 0 ? "i_axi_rst_n" : "i_axi_rst_n with i_rep_rst_n";
+    reads_before   = mb_rep_reads;
+    updates_before = mb_updates;
+    rises_before   = mb_part_rises;
+    @(posedge clk);
+    #(DRIVE_SKEW_PS);
+    axi_rst_n = 1'b0;
+    if (round == 1) rep_rst_n = 1'b0;
+    wait_cycles(8);
+    mb_first_handshake = 0;
+    mb_handshake_watch = 1'b1;
+    fork
+      begin
+        @(posedge clk);
+        #(DRIVE_SKEW_PS - 1);
+        axi_rst_n = 1'b1;
+        rep_rst_n = 1'b1;
+      end
+      begin
+        #(CLK_PERIOD_PS - 100);
+        u_apb.read(REG_MB_STATUS, value, slverr);
+      end
+    join
+    expect_eq($sformatf("PSLVERR of MB_STATUS read across the %s release", what), 64'(slverr), 64'(0));
+    expect_eq($sformatf("MB_STATUS.LOADED read across the %s release", what), 64'(value[MB_ST_LOADED]),
+              64'(round == 0));
+    wait_part_out_of_reset(3000);
+
+    // the monitor counts the rise at the same edge
+    @(posedge clk);
+    release_cycle = mb_part_rise_cycle;
+    if (mb_part_rises == rises_before) fail($sformatf("partition not reset by %s", what));
+    fence_wait_bursts(20, 20000, $sformatf("traffic after %s", what));
+    mb_handshake_watch = 1'b0;
+    if (mb_first_handshake == 0 || mb_first_handshake < release_cycle) begin
+      fail($sformatf("first partition handshake in cycle %0d, partition released in cycle %0d",
+                     mb_first_handshake, release_cycle));
+    end
+    $display("RESULT: %s: first handshake %0d cycles after the partition release", what,
+             mb_first_handshake - release_cycle);
+    if (round == 0) begin
+      expect_eq("repair-area reads after i_axi_rst_n with the flag set", 64'(mb_rep_reads - reads_before), 64'(0));
+      expect_eq("repair updates after i_axi_rst_n with the flag set", 64'(mb_updates - updates_before), 64'(0));
+    end else begin
+      expect_eq("repair-area reads of the power-up load", 64'(mb_rep_reads - reads_before), 64'(2 * NUM_MEMS));
+      if (mb_updates == updates_before || mb_last_update_cycle > release_cycle) begin
+        fail("partition released before the repair update");
+      end
+      mb_expect_status_bit("after the power-up load", MB_ST_LOADED, 1'b1);
+    end
+  end
+  fence_quiesce(20000);
+  fence_summary();
+  mb_expect_repair("repair after the port resets", 1'b0);
+endtask
+
+// TRST*, then Test-Logic-Reset, each right before a REG_ACCESS of MB_CFG0
+task automatic test_mb_first_tap();
+  logic [31:0] value;
+  logic [31:0] written;
+  for (int round = 0; round < 2; round++) begin
+    string what = round == 0 ? "TRST*" : "Test-Logic-Reset";
+    written = MB_CFG_RESET[0] ^ 32'(round == 0 ? 32'h0000_0120 : 32'h0000_0210);
+    if (round == 0) u_jtag.reset_trst($urandom_range(500, 2 * TCK_PERIOD_PS));
+    else u_jtag.reset_tms();
+    tap_expect_idcode($sformatf("after %s", what));
+    tap_write_ok(REG_MB_CFG0, written);
+    u_apb.read_ok(REG_MB_CFG0, value);
+    expect_eq($sformatf("MB_CFG0 written by the first TAP access after %s", what), 64'(value), 64'(written));
+    tap_read_ok(REG_MB_STATUS, value);
+    expect_eq($sformatf("MB_STATUS.LOADED read by the TAP after %s", what), 64'(value[MB_ST_LOADED]), 64'(1));
+  end
+  u_apb.write_ok(REG_MB_CFG0, MB_CFG_RESET[0]);
+endtask
+
+// APB write of MB_CFG0 whose setup phase is the cycle in which i_rst_n
+// rises; MB_CFG1 shows that the reset took effect
+task automatic test_mb_first_write();
+  logic [31:0] value;
+  logic        slverr;
+  logic [31:0] written;
+  written = (MB_CFG_RESET[0] & ~32'h3F) | 32'h0000_0025;
+  u_apb.write_ok(REG_MB_CFG0 + 12'h4, MB_CFG_RESET[1] ^ 32'h0000_1000);
+  @(posedge clk);
+  #(DRIVE_SKEW_PS);
+  rst_n = 1'b0;
+  wait_cycles(RELEASE_EDGES + 4);
+  fork
+    begin
+      @(posedge clk);
+      #(DRIVE_SKEW_PS - 1);
+      rst_n = 1'b1;
+    end
+    begin
+      #(CLK_PERIOD_PS - 100);
+      u_apb.check_waits = 1'b0;
+      u_apb.write(REG_MB_CFG0, written, slverr);
+      u_apb.check_waits = 1'b1;
+    end
+  join
+  expect_eq("PSLVERR of an MB_CFG0 write across the i_rst_n release", 64'(slverr), 64'(0));
+  u_apb.read_ok(REG_MB_CFG0, value);
+  expect_eq("MB_CFG0 written across the i_rst_n release", 64'(value), 64'(written));
+  u_apb.read_ok(REG_MB_CFG0 + 12'h4, value);
+  expect_eq("MB_CFG1 after i_rst_n", 64'(value), 64'(MB_CFG_RESET[1]));
+  wait_quiet(200);
+  mb_expect_status_bit("after i_rst_n", MB_ST_LOADED, 1'b1);
+  u_apb.write_ok(REG_MB_CFG0, MB_CFG_RESET[0]);
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic run_tests_mb(input string name, output bit handled);
@@ -1059,6 +1423,12 @@ task automatic run_tests_mb(input string name, output bit handled);
     "mb_rep_rst_test":     test_mb_hit(MB_HIT_REP_RST, 1'b0);
     "mb_rep_rst_verify":   test_mb_hit(MB_HIT_REP_RST, 1'b1);
     "mb_rep_rst_traffic":  test_mb_rep_rst_traffic();
+    "mb_trst_insys_test":  test_mb_hit(MB_HIT_TRST_INSYS, 1'b0);
+    "mb_tlr_insys_verify": test_mb_hit(MB_HIT_TLR_INSYS, 1'b1);
+    "mb_mfg_tap":          test_mb_mfg_tap();
+    "mb_first_axi":        test_mb_first_axi();
+    "mb_first_tap":        test_mb_first_tap();
+    "mb_first_write":      test_mb_first_write();
     "mb_pwrup_slow":       test_mb_power_up(1'b0);
     "mb_pwrup_silent":     test_mb_power_up(1'b1);
     "mb_first_access":     test_mb_first_access();
