@@ -56,6 +56,23 @@ tb_nsn_tap      TAP controller, data registers, crossing, lockout, each reset
 tb_nsn_sav      write and read order at every depth and load spacing, both
                 CRCs against a bit-serial CRC-32 of the testbench, a flipped
                 bit in every bank, the clear at a slice start
+tb_nsn_mbist    the engine at 4 and 16 memories against a bus sequence built
+                from the specification slot by slot, pass lengths against
+                T(S), statuses, first failure, markers with fail lines stuck
+                at 0 and 1 and held a cycle too long, aborts and resets in
+                each pass, loads from OTP with a double-bit record, window
+                loads and readouts with a chain model, give-ups, run lengths
+tb_nsn_mcol     five collar shapes: functional traffic through repaired rows
+                and IOs against a fault-free memory, every bus slot of a
+                random operation stream, backgrounds, row-fast order,
+                markers, queries, clear and merge, the chain record, the
+                test-mode freeze and the repair reset
+tb_nsn_bira     400 random passes at every spare count, against a model of
+                the order rules and, for single-bit fails, an exhaustive
+                search over spare assignments
+tb_nsn_kon_mb   the key-on manager's run contents, length refusal, MBIST
+                phase with aborts and watchdogs, every repair load case,
+                kept starts, load command and readout, lost repair
 =============== =============================================================
 
 3 Top-Level Tests
@@ -448,6 +465,63 @@ MBIST        mb_clean_mbist, mb_ce_watch       The memories start unknown, and a
 ``tap_xrun`` stops at once in Verilator, so it is in neither Verilator
 suite. It also runs alone with ``make xrun``.
 
+3.2 Memory BIST Tests
+---------------------
+
+The memory BIST tests (``mb_*``) compare every bus slot and fail bit of
+the MBIST phase with the reference model, and then MB_STATUS,
+MB_MEM_STATUS, MB_FIRST_FAIL and MB_FIRST_ADDR, MB_CYCLES and MB_RUN_LEN
+against the model and the formulas of the specification, the repair window
+after a readout, and the verdict. A run with LBIST content is also checked
+against ``expected.hex``. Two checks run in every test: no repair update or
+merge while the partition is out of reset, and no memory chip enable while
+test mode is high. The tests are grouped below.
+
+=========================== ===================================================
+Tests                       Checks
+=========================== ===================================================
+mb_clean_mbist,             a clean run of each content; the LBIST words of
+mb_clean_mblb,              MBIST then LBIST equal the key-on run's
+mb_clean_lbist
+mb_sa, mb_tf, mb_cf, mb_af, each fault class, in main and spare cells
+mb_spare_fault
+mb_rep0, mb_rep1, mb_rep2,  repairable sets needing 0, 1 and 2 new spares,
+mb_unrep                    an unrepairable set checked by the exhaustive
+                            search
+mb_fuse_soft, mb_soft_off,  a fused repair with a new fault fixed by soft
+mb_rep_off, mb_mblb_repair  repair and verified, soft repair off, repair
+                            source off, LBIST signatures with two repair
+                            states
+mb_rep_ded, mb_rep_sec      a double-bit and a corrected error in a repair
+                            record
+mb_rowfast_groups,          row-fast order with four groups, every background,
+mb_groups3                  a pause and down elements; three groups
+mb_too_long, mb_no_write    runs refused at the descriptor check, no token
+                            request
+mb_abort_*, mb_wdog_*       abort and run watchdog in the test and the verify
+                            pass
+mb_rst_*, mb_axi_rst_*,     each reset alone in each pass; TCK resets in a
+mb_trst_*, mb_rep_rst_*,    TAP-owned and an in-system run
+mb_trst_insys_test,
+mb_tlr_insys_verify
+mb_rep_rst_traffic          i_rep_rst_n alone with the partition running:
+                            fence, reset, reload, rails at fail, REP_LOAD
+mb_pwrup_slow,              power-up repair load without autostart with a slow
+mb_pwrup_silent             and a silent OTP, then functional traffic through
+                            repaired rows and IOs of the one-port memories
+mb_mfg_tap                  the manufacturing flow through the TAP: raw test,
+                            readout, window write, load, run with the current
+                            repair
+mb_refuse_run,              load commands and configuration writes during a
+mb_refuse_if                run and during an in-field session
+mb_ce_slice, mb_ce_watch    no chip enable during in-field slices and test mode
+mb_stuck_fail, mb_stuck_en  a stuck fail line and a stuck enable of one collar
+mb_first_access,            the first access after each reset ends
+mb_first_axi, mb_first_tap,
+mb_first_write
+mb_xrun                     four-state run with memories never written
+=========================== ===================================================
+
 4 Proofs
 ========
 
@@ -457,7 +531,12 @@ against their matrix models at 16 bits, the fence properties, the key-on
 verdict bound from any reachable state, exclusive ownership and the grant
 bound of the token arbiter, response matching of the OTP port, the order
 of the stream FIFOs, the end-to-end stream order of the golden unit
-(bounded), and the TAP access crossing across resets of either side.
+(bounded), the TAP access crossing across resets of either side, the
+analyzer's solution covering every failing cell and found whenever one
+exists (8 x 4, one spare of each kind), and the collar's functional port
+behaving as a fault-free memory over repaired cells (one-port and 1R1W).
+The key-on bound includes the MBIST phase, the repair loads and the load
+command.
 
 5 Measurements
 ==============
@@ -586,6 +665,21 @@ save edge when test mode rose in the last attempt. A reset counts as in a
 slice when o_pwr_req is high as it is asserted. A TAP access while
 in-field testing is enabled is an in-system one and is counted by
 cg_jtag_in_system.
+
+The memory BIST cover points are listed below. They are taken at the pins
+and from the testbench's fault list and configuration.
+
+===================== ======================================== ==================================
+Covergroup            Bins                                     Sampled
+===================== ======================================== ==================================
+cg_mb_mem_status      memories 0 to 3; every status code       at each read of MB_MEM_STATUS0
+cg_mb_fault           stuck-at, transition, coupling, decoder  at each fault the testbench loads
+cg_mb_element         march up, march down, pause              at each element seen on the bus
+cg_mb_op              four backgrounds; column-fast, row-fast  at each bus operation
+cg_mb_pass            test pass, verify pass; 1 to 4 groups    at each pass end
+cg_mb_run             LBIST, MBIST, MBIST then LBIST; repair   at each run with an MBIST phase or
+                      source off, fuses, current               LBIST content
+===================== ======================================== ==================================
 
 7 Not Covered
 =============
