@@ -565,6 +565,8 @@ Code State      Action
 5    PRST       partition reset held for part_rst_cycles
 6    DONE       verdict latched, o_done high, fence open
 7    RECOVER    after a reset: partition reset held, then fence opened
+8    MBIST      memory BIST phase after the grant, test mode off (section 15)
+9    LOAD       repair load with the partition reset held (section 15.10)
 ==== ========== ==============================================================
 
 FENCE moves on when the fence has acknowledged and, in an OTP run, the
@@ -595,6 +597,9 @@ Code Reason           Cause
 8    NO_GOLDEN        register run without GOLDEN_EN
 9    DESC_INVALID     marker wrong, pattern count 0 or shift length 0
 10   RESET            reserved for a run cut by a reset (not reported)
+14   MBIST            a memory failed or a marked-read check failed
+                      (section 15)
+15   REP_LOAD         the repair was loaded outside a test (section 15.10)
 ==== ================ =======================================================
 
 With early_stop set, the sequencer stops at the first failing checkpoint
