@@ -130,6 +130,8 @@ response left over from before a reset is never used.
 3.4 APB4 target
 ---------------
 
+The APB4 target ports are listed below.
+
 =============== === ===== =====================================================
 Port            Dir Width Description
 =============== === ===== =====================================================
@@ -148,6 +150,8 @@ o_pslverr       out 1     error, valid with o_pready
 3.5 JTAG
 --------
 
+The JTAG ports are listed below.
+
 =============== === ===== =====================================================
 Port            Dir Width Description
 =============== === ===== =====================================================
@@ -161,6 +165,8 @@ o_tdo_en        out 1     TDO enable, high in Shift-DR and Shift-IR
 
 3.6 Scan and test control
 -------------------------
+
+The scan and test control ports are listed below.
 
 =============== === ===== =====================================================
 Port            Dir Width Description
@@ -224,6 +230,9 @@ i_axi_rst_n     The fence returns to closed with no outstanding transactions
 TRST*, TLR      The TAP returns to Test-Logic-Reset with IDCODE selected. A
                 run or compression session owned by the TAP is aborted. An
                 in-system run continues.
+i_rep_rst_n     Every repair register and the repair-loaded flag clear, and
+                the repairs are loaded again from OTP before the partition
+                runs (section 15.14).
 =============== ===============================================================
 
 The partition reset ``o_part_rst_n`` is low exactly when the fence is
@@ -1472,7 +1481,7 @@ o_mb_valid      out 1        bus operation in this cycle
 o_mb_write      out 1        1 write, 0 read
 o_mb_data       out 1        data polarity of the operation (r0, w0: 0)
 o_mb_bg         out 2        background code (section 15.3)
-o_mb_mark       out 1        marked read (section 15.5)
+o_mb_mark       out 1        marked read (section 15.6)
 o_mb_query      out 1        status query, o_mb_data selects the flag
 o_mb_clear      out 1        analyzer clear at the start of a pass
 o_mb_merge      out 1        soft-repair strobe
@@ -1646,7 +1655,8 @@ The element table holds eight 16-bit elements, executed in index order,
 with kind 0 skipped. A march element applies its 1 to 4 operations in
 order to every address before moving to the next address, up from 0 or
 down from the group's largest address. A pause element issues no
-operation for 256 x LENGTH cycles.
+operation for 256 x LENGTH cycles. The fields of an element are listed
+below.
 
 ====== ============= =========================================================
 Bits   Field         Meaning
@@ -1682,13 +1692,19 @@ The length of a pass over memory set S, in cycles, is
 ``T(S) = 1 + sum over groups g [ B x (sum of E_e) + M_g + 2 ] + 2 + MBIST_LAT``
 
 where B is the number of selected backgrounds, M_g the memories of S in
-group g, and E_e is D_g x COUNT_e for a march element and 256 x LENGTH_e
-for a pause. The first cycle is the clear strobe. The MBIST phase time
+group g, and E_e is D_g x (COUNT_e + 1), the group's addresses times the
+element's operations, for a march element and 256 x LENGTH_e for a pause. The first cycle is the clear strobe. The MBIST phase time
 MB_CYCLES is T(all enabled memories), plus 1 + T(the merged memories) when
 a verify pass runs. For eight 4,096-word memories in two groups with the
-reset table (11 operations, two backgrounds) a pass takes 180,243 cycles,
-and 360,487 with a verify pass over all eight. The repair load of the phase
-comes before it (section 15.8).
+reset table (11 operations, two backgrounds) a pass takes
+1 + 2 x (2 x 4,096 x 11 + 4 + 2) + 2 + 4 = 180,243 cycles, and 360,487
+with a verify pass over all eight.
+
+The repair load that REP_SRC selects comes before the first clear strobe
+and is not part of MB_CYCLES. With fuses it reads 2 x NUM_MEMS OTP words,
+shifts the chain for 64 x NUM_MEMS cycles and updates (section 15.10).
+With off it shifts and updates without reading OTP, and with current there
+is no load.
 
 The status of each memory after a run is listed below.
 
@@ -1716,7 +1732,7 @@ checks fail, COLLAR_IDX names the first in slot order. Marked reads and queries 
 nsn_bira runs every order of taking the collar's spares side by side and
 takes one failing word per cycle. An order is a sequence of SPARE_ROWS
 letters R and SPARE_COLS letters C. The orders are numbered in
-lexicographic order with R before C; with two of each they are RRCC, RCRC,
+lexicographic order with R before C. With two of each they are RRCC, RCRC,
 RCCR, CRRC, CRCR and CCRR, numbered 0 to 5. At the clear strobe each order
 drops from the front of its sequence one R for each row entry up to and
 including the highest valid one, and one C for each valid column entry, so
@@ -1768,12 +1784,20 @@ watchdog settings of earlier releases behave as before.
 
 ``R = [(P + 1) x (L + 8) x N + 8 x soft_shifts + 1,024] + 2 x T(all enabled) + 1 + 96 x NUM_MEMS + 64``
 
-A register run with MBIST content alone compares no signature, so it
-needs no GOLDEN_EN and never ends with NO_GOLDEN. The bracket is counted
-only with LBIST content. The key-on run of the
-requirement keeps its LBIST content and its limit. Its descriptor fetch
-reads the seven MBIST descriptor words as well, which adds about 20 cycles
-before the grant. A run that adds MBIST takes the MBIST phase time on top.
+The bracket is the LBIST term and is counted only with LBIST content. The
+other terms allow a test pass, the merge cycle and a verify pass over every
+enabled memory, and the repair load. A register run
+with MBIST content alone compares no signature, so it needs no GOLDEN_EN
+and never ends with NO_GOLDEN.
+
+The key-on run of the requirement has LBIST content, so its sequence and
+its time are those of section 8 and do not change with this section. With
+8,192 + 256 patterns at L = 512 and N = 2 it must end within 8,832,000
+cycles (23 ms at 384 MHz) from the start event to the verdict when the
+grant comes at once. Its descriptor fetch reads the seven MBIST descriptor
+words as well, which adds about 20 cycles before the grant. A run with
+MBIST then LBIST content takes the repair load and the MBIST phase time
+(MB_CYCLES) on top of the LBIST time.
 
 15.10 Repair load
 -----------------
@@ -1816,7 +1840,7 @@ arrives during a load outside a run is taken when the load ends.
 The MBIST descriptor and the repair records lie below the image base, at
 addresses taken modulo 2^16, so an image of an earlier release, whose words
 there are unprogrammed and read as zero, runs with LBIST content and no
-repair.
+repair. The area is listed below.
 
 ================== ======= ===================================================
 Address            Count   Contents
@@ -1892,3 +1916,89 @@ status 4 or 5, or a marked-read check failed) and 15 REP_LOAD (the repair
 was loaded outside a test). STATUS.STATE widens to bits 11:8, with state 8
 MBIST and 9 LOAD. ATE_CTRL bit 4 (CFG_SRC) makes an ATE_CTRL start a
 register run.
+
+15.13 Errors
+------------
+
+The outcome of each error in a run with MBIST content is listed below.
+The resets are given in section 15.14.
+
+=============================== ==============================================
+Case                            Outcome
+=============================== ==============================================
+Abort or run watchdog in the    No further operation, query, clear or merge is
+MBIST phase                     issued. o_mb_en stays high for the memories
+                                of the pass for MBIST_LAT cycles while the
+                                answers drain and then falls, so the collars
+                                return to functional steering. A solution not
+                                yet merged is dropped, and a merge already
+                                strobed stays in the repair registers. The
+                                LBIST phase is not run, the verdict is fail
+                                with reason ABORT or RUN_WDOG, and the
+                                partition reset and the fence follow
+                                section 8.2.
+Marked read missing or          Fail with reason MBIST, MB_STATUS.COLLAR_FAIL
+misplaced                       set and COLLAR_IDX naming the collar
+                                (section 15.6).
+Configured run longer than      Fail with reason DESC_INVALID and
+RUN_WDOG, or a table without a  MB_STATUS.TOO_LONG set for the length, at the
+write operation                 descriptor check and before the token is
+                                requested (section 15.9).
+Double-bit error in a repair    That memory's record is loaded empty and
+record                          MB_STATUS.REP_DED is set. The MBIST phase
+                                still runs for diagnosis, and the run fails
+                                with reason STREAM_DED and never passes.
+Memory unrepairable, or         Fail with reason MBIST and status 5 or 4 in
+failing with soft repair off    MB_MEM_STATUS. MB_FIRST_FAIL and
+                                MB_FIRST_ADDR keep the first failing
+                                operation, and the LBIST phase of a run with
+                                MBIST then LBIST content still runs for
+                                diagnosis.
+Load command, MB_CFG or REP_WIN Refused, and the repairs and the
+write, or TAP access during a   configuration in force are kept. APB answers
+run or an in-field session      PSLVERR (sections 12.1 and 15.12). A TAP
+                                access during an in-system run or while
+                                in-field testing is enabled completes with
+                                ERROR and LOCKOUT (section 13.4), and a TAP
+                                write refused during a run of the TAP
+                                completes with ERROR.
+=============================== ==============================================
+
+15.14 Resets
+------------
+
+The effect of each reset alone on the memory BIST side is listed below.
+The collars and their repair registers are reset by o_rep_rst_n alone, so
+the other resets leave every repair in use unchanged.
+
+=============== ===============================================================
+Reset           Effect
+=============== ===============================================================
+i_rst_n         The bus strobes and o_mb_en go low in the reset, so the
+                collars return to functional steering with their repair
+                registers intact, and a chain operation stops without an
+                update. The run gives no verdict (section 4). MB_CFG0 to
+                MB_CFG6 return to their reset values and REP_WIN reads 0.
+                LOADED, REP_DED, REP_TIMEOUT and SOFT_SEEN are kept. The
+                partition stays in reset behind the closed fence and is
+                released as section 4 states, without a repair load when
+                LOADED is set. A load cut by the reset is made again before
+                the release.
+i_axi_rst_n     A run continues, and its MBIST phase gives the same bus
+                operations and results as without the reset. Outside a run
+                the partition is reset as section 4 states, and a repair
+                load is made first when LOADED is clear (section 15.10).
+TRST*, TLR      A run owned by the TAP is aborted as in section 15.13. An
+                in-system run continues and gives the same results as
+                without the reset.
+i_rep_rst_n     Every repair register, every analyzer and LOADED, REP_DED,
+                REP_TIMEOUT and SOFT_SEEN clear. A run in progress goes on
+                and fails with reason REP_LOAD, unless an earlier cause is
+                kept, and the records are loaded from OTP before its
+                partition reset is released. With the partition running
+                outside a run, the fence closes and drains, the partition
+                reset is asserted, the key-on rails drop to fail with
+                reason REP_LOAD, an in-field session ends with an in-field
+                fail, and the records are loaded before the partition is
+                released (section 15.10).
+=============== ===============================================================
