@@ -85,7 +85,7 @@ more from a random two-state start on a fixed seed (``TB_SEED``, default
 1). The tests of section 3.1 run in the four-state simulator as well, in
 the same two ways. The run-time tests (runtime and mb_runtime) run in ``make
 runtime`` and the four-state X-source test (``tap_xrun``) in ``make xrun``,
-both in the four-state simulator only.
+both in the four-state simulator only. The tests are listed below.
 
 ======================= =====================================================
 Test                    Checks
@@ -333,7 +333,7 @@ starts and after each release, so that every save takes state the
 workload has changed. At other times the clocks are held at the CUT,
 because no check reads an idle partition and clocking six netlists on
 every cycle took most of the run time. The checks on the clock outputs of
-the blocks see every pulse.
+the blocks see every pulse. The scenarios are listed below.
 
 =============== =============================================================
 Scenario        Checks
@@ -431,9 +431,10 @@ PREADY and the bus outputs known) are therefore made by the tests below
 alone.
 
 The four-state tests are listed below with the reason each group is kept.
-The team suite runs them all. The team-rand suite runs the reset, clock
-gate and in-field groups without keyon_n2, seq_abort_apb and
-if_abort_edges.
+The team suite runs them all except mb_refuse_run. The team-rand suite
+runs the reset, clock gate and in-field groups without keyon_n2,
+seq_abort_apb and if_abort_edges, and mb_clean_mbist and mb_refuse_run of
+the MBIST group.
 
 ============ ================================= ===============================================
 Group        Tests                             Reason
@@ -456,14 +457,18 @@ Fence        fence_rst_burst,                  Either domain is reset in a burst
              fence_axi_rst_run                 clamped outputs must be known.
 TAP          tap_rst_clk, tap_rst_trst         The TCK domain and the crossing start unknown
                                                and are reset in an access.
-MBIST        mb_clean_mbist, mb_ce_watch       The memories start unknown, and an unknown
-                                               chip enable turns the whole memory model to X,
+MBIST        mb_clean_mbist, mb_ce_watch,      The memories start unknown, and an unknown
+             mb_xrun, mb_refuse_run            chip enable turns the whole memory model to X,
                                                so the collar enables must be known and low in
-                                               test mode.
+                                               test mode. mb_xrun runs MBIST then LBIST over
+                                               memories never written, whose X must not reach
+                                               the MISR. mb_refuse_run starts a run and the
+                                               refusals around it from a random state.
 ============ ================================= ===============================================
 
 ``tap_xrun`` stops at once in Verilator, so it is in neither Verilator
-suite. It also runs alone with ``make xrun``.
+suite. ``mb_xrun`` needs four states for its unknown memories and is in
+the team suite only. It also runs alone with ``make xrun``.
 
 3.2 Memory BIST Tests
 ---------------------
@@ -595,7 +600,7 @@ cg_abort_phase        abort in the shift phase, pre_settle,    at the first cycl
                       cycle                                    pins against the record's pulses
 cg_reseed             reseed between checkpoints, reseed in    at each reseed
                       the window of a checkpoint
-cg_reason             every reported reason, codes 0 to 9      at each rise of o_done
+cg_reason             reasons 0 to 9 (section 7)               at each rise of o_done
 cg_start_source       i_pwr_good, i_sm_start, APB, TAP         at each accepted start
 cg_mask_code          code[15:14] of 0, 1, 2 and 3             at each mask swap of a run with
                                                                comp_mode and comp_mask_en
@@ -666,23 +671,33 @@ slice when o_pwr_req is high as it is asserted. A TAP access while
 in-field testing is enabled is an in-system one and is counted by
 cg_jtag_in_system.
 
-The memory BIST cover points are listed below. They are taken at the pins
-and from the testbench's fault list and configuration.
+The memory BIST cover points are listed below. They are taken at the pins,
+from the reads of MB_MEM_STATUS0 and from the testbench's fault list. The
+content of a run follows from its clear strobes and test mode, and the
+repair source from the repair updates and the OTP reads of the repair
+area before the first clear strobe.
 
 ===================== ======================================== ==================================
 Covergroup            Bins                                     Sampled
 ===================== ======================================== ==================================
 cg_mb_mem_status      memories 0 to 3; every status code       at each read of MB_MEM_STATUS0
-cg_mb_fault           stuck-at, transition, coupling, decoder  at each fault the testbench loads
+cg_mb_fault           stuck-at, transition, coupling, decoder  at the first clear strobe of a run,
+                                                               each kind in the fault list
 cg_mb_element         march up, march down, pause              at each element seen on the bus
 cg_mb_op              four backgrounds; column-fast, row-fast  at each bus operation
-cg_mb_pass            test pass, verify pass; 1 to 4 groups    at each pass end
-cg_mb_run             LBIST, MBIST, MBIST then LBIST; repair   at each run with an MBIST phase or
-                      source off, fuses, current               LBIST content
+cg_mb_pass            test pass, verify pass; 1 to 4 groups    at the first query of each pass
+cg_mb_run             LBIST, MBIST, MBIST then LBIST; repair   at o_done of each run with an
+                      source off, fuses, current               MBIST phase or with test mode
 ===================== ======================================== ==================================
 
 7 Not Covered
 =============
+
+cg_reason has no bins for the reasons MBIST and REP_LOAD, and
+cg_reset_traffic and cg_reset_access have none for i_rep_rst_n. These
+cases are checked by the tests that cause them (mb_unrep, mb_stuck_fail,
+mb_rep_rst_*, mb_first_access and mb_first_axi) but are not counted as
+cover points.
 
 The synthesized netlist runs keyon_n2, if_slices_n2 and the reset check
 from X only (``make netlist-sim``). Every other test runs on the RTL.
