@@ -409,9 +409,13 @@ it.
        to fail with reason REP_LOAD, end an in-field session with fail,
        reload and release. A load command is a short run, and only the
        key-on manager's sequence drives the chain's shift and update.
-     - Top-level ``mb_rep_rst_traffic``, ``mb_load_cmd``;
-       ``unit-tb_nsn_kon_mb`` (every load case, the lost repair in a
-       session), ``unit-tb_nsn_mcol`` (a partial shift changes nothing).
+     - Top-level ``mb_rep_rst_traffic``, ``mb_rep_rst_test``,
+       ``mb_rep_rst_verify``, ``mb_mblb_repair`` and ``mb_mfg_tap`` (load
+       commands from APB and the TAP), ``mb_refuse_run`` (load command
+       refused in a run); ``unit-tb_nsn_kon_mb`` (every load case, the
+       lost repair in a session), ``unit-tb_nsn_mcol`` (a partial shift
+       changes nothing); proof ``kon_bound`` (loads only fenced with test
+       mode off) and cover ``kon_slice`` (load command verdict).
    * - DR-24
      - Sixteen 16,384-word memories in four groups need about 7.5 ms of
        MBIST. A descriptor that raised the run watchdog let the arbiter
@@ -437,7 +441,8 @@ it.
        closing w0 in the reset table (11 operations).
      - ``make runtime`` (key-on LBIST run time, MBIST phase time against
        the formula); top-level ``mb_clean_lbist``, ``mb_clean_mbist``,
-       ``mb_clean_mblb``; model self-test of the section 15.7 example.
+       ``mb_clean_mblb``; ``make model-test`` (pass lengths of the
+       example in section 15.7 of the specification).
    * - DR-26
      - Collar flops stitched into the chains. Memories never written put X
        into the MISR through the collar's read and compare flops, and in a
@@ -448,7 +453,7 @@ it.
        forces the chip enables low and BIST steering off through gates,
        never through a collar flop.
      - Top-level ``mb_xrun`` (four-state, memories never written),
-       ``mb_if_ce_watch`` (no chip enable during in-field slices),
+       ``mb_ce_slice`` (no chip enable during in-field slices),
        ``mb_ce_watch``; ``unit-tb_nsn_mcol`` (freeze); the fixture's
        stitching leaves the collar out of the chains.
    * - DR-27
