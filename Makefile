@@ -6,7 +6,6 @@ ROOT    := $(CURDIR)
 BUILD   := $(ROOT)/build
 SEED    ?= 1
 PYTHON  ?= python3
-export TMPDIR ?= /tmp
 
 include tools/tools.mk
 include dv/fixture/fixture.mk

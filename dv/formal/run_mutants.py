@@ -48,7 +48,7 @@ def prepare(folder, name, old, new):
 
 def proof_fails(folder, proof):
     run_dir = folder / "run" / proof
-    env = dict(os.environ, TMPDIR="/tmp")
+    env = {key: value for key, value in os.environ.items() if key != "TMPDIR"}
     result = subprocess.run(["sby", "-f", "-d", str(run_dir), f"{proof}.sby"],
                             cwd=folder / "dv" / "formal", env=env,
                             stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)

@@ -19,7 +19,7 @@ limit=${FORMAL_TIMEOUT:-3600}
 mkdir -p "$out/results"
 rm -rf "${out:?}/$name"
 start=$(date +%s)
-(cd "$here" && TMPDIR=/tmp timeout -k 30 "$limit" sby -f -d "$out/$name" "$name.sby") \
+(cd "$here" && env -u TMPDIR timeout -k 30 "$limit" sby -f -d "$out/$name" "$name.sby") \
   > "$out/$name.log" 2>&1
 rc=$?
 seconds=$(($(date +%s) - start))
