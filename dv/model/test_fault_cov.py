@@ -65,7 +65,7 @@ TINY_CHAINS = {
     'test_pins': {'i_din': 0},
 }
 
-# Counted by hand: 4 ports, 4 x 5 flop pins and 15 gate pins, two faults each
+# 4 ports, 4 x 5 flop pins and 15 gate pins, two faults each
 TINY_UNCOLLAPSED = 78
 # 2 one-reader ports, 5 one-reader nets, 3 x 2 AND, 2 INV and 3 OR merges
 TINY_COLLAPSED = 78 - 25
