@@ -1,6 +1,6 @@
 `verilator_config
 // ============================================================================
-// lint.vlt : lint waivers of the shipped RTL, each with its reason
+// lint.vlt : lint waivers of the shipped RTL with their reasons
 // ============================================================================
 
 // Packages hold constants for every unit and the proofs; each build uses a part

@@ -1,5 +1,5 @@
 # ============================================================================
-# mcol_1r1w.sby : collar port over a repaired row and IO, 1R1W memory
+# mcol_1r1w.sby : 1R1W collar port over a repaired row and IO
 # ============================================================================
 
 [options]

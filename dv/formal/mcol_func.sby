@@ -1,5 +1,5 @@
 # ============================================================================
-# mcol_func.sby : collar port over a repaired row and IO, one-port memory
+# mcol_func.sby : one-port collar port over a repaired row and IO
 # ============================================================================
 
 [options]

@@ -1,5 +1,5 @@
 // ============================================================================
-// mcol_func_mem.sv : memory with spares and stuck cells for the port twin
+// mcol_func_mem.sv : port twin memory with spares and stuck cells
 // ============================================================================
 
 module mcol_func_mem #(

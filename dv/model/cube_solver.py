@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# cube_solver.py : tester inputs of a compression pattern from a test cube
+# cube_solver.py : tester inputs of a compression pattern from its cube
 # =============================================================================
 """Encodes test cubes into the tester inputs of one compression pattern.
 

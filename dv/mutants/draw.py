@@ -179,6 +179,8 @@ def main():
     with TABLE.open("a", newline="") as handle:
         writer = csv.writer(handle, delimiter="\t", lineterminator="\n")
         if header:
+            rule = "# " + "=" * 76 + "\n"
+            handle.write(rule + "# mutants.tsv : deliberate test bugs, rows drawn by draw.py\n" + rule + "#\n")
             handle.write("# Deliberate test bugs: each row is applied to a copy of the RTL,\n")
             handle.write("# never to the product, and must make its test fail.\n")
             writer.writerow(["id", "file", "line", "kind", "old", "new", "test"])

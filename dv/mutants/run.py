@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# run.py : applies each mutant to a copy and runs its test
+# run.py : runs the test of each mutant on a copy
 # =============================================================================
 """Runs the rows of mutants.tsv.
 
