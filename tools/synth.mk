@@ -1,5 +1,5 @@
 # ============================================================================
-# synth.mk : whole-design synthesis of nsn_top and nsn_mcol at the slow corner
+# synth.mk : synthesis of nsn_top and nsn_mcol at the slow corner
 # ============================================================================
 
 SYNTH_TOOL    ?= gatesyn

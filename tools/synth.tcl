@@ -1,5 +1,5 @@
 # ============================================================================
-# synth.tcl : gatesyn script for a shipped build at the slow corner
+# synth.tcl : gatesyn script for a shipped build, slow corner
 # ============================================================================
 #
 # Usage: gatesyn tools/synth.tcl ROOT OUT_DIR THREADS FILE_LIST [TOP [NAME=VALUE ..]]
