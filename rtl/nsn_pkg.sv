@@ -209,7 +209,6 @@ package nsn_pkg;
   localparam int unsigned MB_BGS = 4;
   localparam int unsigned MB_CFG_WORDS = 7;
   localparam int unsigned MBIST_LAT = 4;  // bus cycle to fail bit at the pins
-  localparam int unsigned MB_PAUSE_UNIT = 256;
   localparam int unsigned MB_PAUSE_W = 14;
   localparam int unsigned REP_REC_W = 64;
   localparam int unsigned REP_ROW_W = 15;

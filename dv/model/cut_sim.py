@@ -413,7 +413,6 @@ class CutSim:
     # ========================================================================
     def capture(self, state, pulses, pins=None):
         sim, patterns = self._load(state, pins)
-        nbytes = sim.s.shape[-1]
         s0 = sim.s[0]
         for domain in pulses:
             if domain not in self.domains:

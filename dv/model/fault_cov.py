@@ -691,9 +691,6 @@ class FaultList:
                 return 'scan'
         return 'capture'
 
-    def flop_of_ck(self, fault):
-        return self.sites[self.faults[fault][0]][0].reader.name
-
 
 # ============================================================================
 # Simulation model of the netlist

@@ -862,7 +862,6 @@ def run_model(spec, taps, cut, block=256):
 # In-field sessions
 # =============================================================================
 
-SAVE_DIVIDE   = {0: 2, 1: 4, 2: 8, 3: 2}
 HOLD_OVERHEAD = 300
 
 

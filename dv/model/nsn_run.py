@@ -155,16 +155,6 @@ def load_case(name):
     return case
 
 
-def encoded(value, table, what):
-    if isinstance(value, str) and value.lower() in table:
-        return table[value.lower()]
-    if isinstance(value, str):
-        return to_int(value)
-    if value in table and not isinstance(value, bool):
-        return table[value]
-    raise ValueError(f"bad {what} {value!r}")
-
-
 def config_from_case(case, shift_len_auto):
     raw = dict(case["config"])
     cfg = Config()

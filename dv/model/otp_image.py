@@ -230,11 +230,6 @@ def read_records(image, base, count):
     return records
 
 
-def read_descriptor(image, base):
-    """Words 0 to 17 in order: data and status of each."""
-    return [read_word(image, base, n) for n in range(DESC_END + 1)]
-
-
 def word_address(base, offset):
     """Address of an image word; words below the base wrap modulo 2^16."""
     return base + offset if offset >= 0 else (base + offset) & 0xFFFF

@@ -107,12 +107,6 @@ module tb_apb_bfm
     transfer(1'b1, addr, data, 4'hF, unused, slverr);
   endtask
 
-  task automatic write_strb(input logic [11:0] addr, input logic [31:0] data,
-                            input logic [3:0] strb, output logic slverr);
-    logic [31:0] unused;
-    transfer(1'b1, addr, data, strb, unused, slverr);
-  endtask
-
   task automatic read(input logic [11:0] addr, output logic [31:0] data, output logic slverr);
     transfer(1'b0, addr, 32'h0, 4'h0, data, slverr);
   endtask
