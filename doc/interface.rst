@@ -1621,10 +1621,18 @@ NUM_MEMS bits, so the bit that leaves first belongs to bit 0 of collar
 NUM_MEMS - 1, and collar 0's bit 63 leaves last.
 
 The repair window of the register bank holds one 64-bit record per memory.
-A load shifts the window out through the chain and back into itself, so
-the window is unchanged, and then updates. A readout captures, then shifts
-the chain into the window with the window's old bits going into the chain,
-and does not update. Neither changes a repair in use.
+A load sends the window's bits into the chain in the order above and then
+updates. The window does not move during a load, so REP_WIN reads its
+records throughout. A load that is stopped or given up before its update
+(an abort or run watchdog in the setup load of an MBIST phase, or a
+give-up, section 15.10) leaves every collar as it was and the window as
+the load found it, with the records fetched before the stop when the load
+reads OTP. A readout captures, then shifts the chain into the window with
+the window's old bits going into the chain, and does not update. While it
+shifts, REP_WIN returns the bits received so far and old bits for the
+rest, so the window is read once READ_DONE is set. Only i_rst_n can cut a
+readout, and it clears the window (section 15.14). Neither a load's shift
+nor a readout changes a repair in use.
 
 15.6 Marked reads and queries
 -----------------------------

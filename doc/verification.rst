@@ -61,7 +61,9 @@ tb_nsn_mbist    the engine at 4 and 16 memories against a bus sequence built
                 T(S), statuses, first failure, markers with fail lines stuck
                 at 0 and 1 and held a cycle too long, aborts and resets in
                 each pass, loads from OTP with a double-bit record, window
-                loads and readouts with a chain model, give-ups, run lengths
+                loads and readouts with a chain model, give-ups, the window
+                kept through a load cut in its shift and cleared by a reset
+                in a readout, run lengths
 tb_nsn_mcol     five collar shapes: functional traffic through repaired rows
                 and IOs against a fault-free memory, every bus slot of a
                 random operation stream, backgrounds, row-fast order,

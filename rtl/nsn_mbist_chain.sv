@@ -89,6 +89,8 @@ module nsn_mbist_chain
   logic                   idle;
   logic                   shifting;
   logic                   count_end;
+  logic   [  COUNT_W-1:0] bit_idx;
+  logic   [  COUNT_W-1:0] next_idx;
   logic                   give_up;
   logic                   timeout;
   logic                   stop;
@@ -98,6 +100,8 @@ module nsn_mbist_chain
   assign idle = (state_r == CH_IDLE);
   assign shifting = (state_r == CH_SHIFT) || (state_r == CH_READ);
   assign count_end = (count_r == '0);
+  assign bit_idx = COUNT_W'(CHAIN_LEN - 1) - count_r;
+  assign next_idx = (shifting && !count_end) ? bit_idx + 1'b1 : '0;
   assign give_up = i_load_giveup && ((state_r == CH_FETCH) || (state_r == CH_SHIFT));
   // Every give-up sets the flag, also one that finds no load in the chain,
   // so the manager does not load again. A load that has just updated is no
@@ -164,7 +168,7 @@ module nsn_mbist_chain
       load_done_r <= finish;
       fetch_r     <= idle && i_load_start && (i_load_src == SRC_OTP);
       cancel_r    <= (give_up || stop) && (state_r == CH_FETCH);
-      si_r        <= win_nxt[0];
+      si_r        <= (next_idx == '0) ? win_nxt[0] : win_r[next_idx];
       shift_r     <= (state_nxt == CH_SHIFT) || (state_nxt == CH_READ);
       capture_r   <= (state_nxt == CH_CAPTURE);
       update_r    <= (state_nxt == CH_UPDATE);
@@ -227,6 +231,9 @@ module nsn_mbist_chain
   // ==========================================================================
   // Record k sits at the chain position of collar k, so bit 0 of the
   // window is the bit of collar NUM_MEMS - 1 that leaves the chain first.
+  // The window never rotates. Shift j sends bit j and a readout writes the
+  // bit it receives back into bit j, so a load cut in its shift leaves the
+  // window as it was.
   always_comb begin
     win_nxt = win_r;
 
@@ -250,8 +257,8 @@ module nsn_mbist_chain
       end
     end
 
-    if (shifting) begin
-      win_nxt = {(state_r == CH_READ) ? i_rep_so : win_r[0], win_r[CHAIN_LEN-1:1]};
+    if (state_r == CH_READ) begin
+      win_nxt[bit_idx] = i_rep_so;
     end
   end
 
@@ -304,6 +311,9 @@ module nsn_mbist_chain
 
   a_update_after_shift :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rep_update |-> $past(o_rep_shift));
+
+  a_window_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == CH_SHIFT |-> win_nxt == win_r);
 
   a_fetch_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rep_fetch |=> !o_rep_fetch);

@@ -1296,7 +1296,15 @@ module tb_nsn_mbist_run
     tick();
     status_w1c = '0;
     check(!st_rep_timeout, "REP_TIMEOUT not cleared by W1C");
-    load("give-up in the shift", 2, 0, 1);
+    begin : window_after_giveup
+      logic [63:0] before_win[NUM_MEMS];
+      for (int k = 0; k < NUM_MEMS; k++) before_win[k] = win[k];
+      load("give-up in the shift", 2, 0, 1);
+      for (int k = 0; k < NUM_MEMS; k++) begin
+        check(win[k] == before_win[k], $sformatf(
+              "window %0d after a give-up in the shift %h, before %h", k, win[k], before_win[k]));
+      end
+    end
     load("repair reset in the load", 2, 0, 0, 1);
     check(!st_rep_timeout, "REP_TIMEOUT survived the repair reset");
     load("load after the repair reset", 2);
@@ -1318,6 +1326,7 @@ module tb_nsn_mbist_run
     length_case("length, MBIST only", c, l, 64'hFFFF_FFFF, 0);
     length_case("length over the watchdog", c, l, run_length(c, l) - 1, 0);
     length_case("length at the watchdog", c, l, run_length(c, l), 0);
+
     l.pat_count = 20'hF_FFFF;
     l.shift_len = 11'd1024;
     l.div_sel   = DIV_8;
@@ -1460,6 +1469,64 @@ module tb_nsn_mbist_run
     check(!chain_busy && (mb_en == '0), "chain or bus busy after an abort in the setup");
     check(!load_done, "setup load reported to the key-on manager");
     otp_hang = 0;
+
+    // Abort in the shift of the setup load: the window keeps the records
+    begin : window_after_setup_abort
+      logic [63:0] want[NUM_MEMS];
+      int          shifts_before;
+      tick(5);
+      for (int k = 0; k < NUM_MEMS; k++) begin
+        otp_ded[k] = 0;
+        otp_rec[k] = {8'h00, 1'b1, 3'b0, 8'(k + 1), 1'b1, 3'b0, 8'(k), 1'b1, 15'(k + 9), 1'b1,
+                      15'(k + 2)};
+        want[k]    = otp_rec[k];
+      end
+      model_clear();
+      c.rep_src = REP_SRC_FUSES;
+      mb_cfg    = c;
+      tick(2);
+      shifts_before = shifts_seen;
+      pulse(run_start);
+      pulse(phase_start);
+      while (shifts_seen < shifts_before + 17) tick();
+      for (int k = 0; k < NUM_MEMS; k++) begin
+        check(win[k] == want[k], $sformatf(
+              "window %0d in the setup shift %h, fused record %h", k, win[k], want[k]));
+      end
+      pulse(abort);
+      tick(4);
+      for (int k = 0; k < NUM_MEMS; k++) begin
+        check(win[k] == want[k], $sformatf(
+              "window %0d after an abort in the setup shift %h, fused record %h", k, win[k],
+              want[k]));
+      end
+      load("window load after the aborted setup", 2);
+      for (int k = 0; k < NUM_MEMS; k++) begin
+        check(rep_reg[k] == (want[k] & FIELD_MASK), $sformatf(
+              "collar %0d repair %h after the window load, fused record %h", k, rep_reg[k],
+              want[k] & FIELD_MASK));
+      end
+    end
+
+    // Block reset in the shift of a readout: window cleared, repairs kept
+    begin : readout_cut_by_reset
+      logic [63:0] before_reg[NUM_MEMS];
+      int          shifts_before;
+      for (int k = 0; k < NUM_MEMS; k++) before_reg[k] = rep_reg[k];
+      shifts_before = shifts_seen;
+      pulse(read_start);
+      while (shifts_seen < shifts_before + 9) tick();
+      rst_n = 1'b0;
+      tick(2);
+      rst_n = 1'b1;
+      tick(2);
+      check(!chain_busy && !st_read_done && !rep_shift, "chain not idle after a reset in a readout");
+      for (int k = 0; k < NUM_MEMS; k++) begin
+        check(win[k] == '0, $sformatf("window %0d %h after a reset in a readout", k, win[k]));
+        check(rep_reg[k] == before_reg[k], $sformatf(
+              "collar %0d repair changed by a reset in a readout", k));
+      end
+    end
 
     done = 1;
   end
