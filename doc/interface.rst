@@ -1649,8 +1649,9 @@ ignores a marked read. Over those M + 2 slots the engine requires the fail bit o
 of the block, in the group or not, to be high exactly in the slot of its
 own marked read and low in every other slot.
 Any other value fails the run with reason MBIST, sets MB_STATUS.COLLAR_FAIL
-and records the collar's index. A table without a write element is refused
-at the descriptor check (section 15.9).
+and records the collar's index. A table without a write element and a
+configuration with no background are refused at the descriptor check
+(section 15.9).
 
 After the markers of the last group two queries are issued to every
 memory of the pass: o_mb_data = 0 asks whether the repair register has any
@@ -1786,9 +1787,11 @@ computes the run length below with a sequential multiply, stores it in
 MB_RUN_LEN and ends the run with fail and reason DESC_INVALID, before the
 token is requested, when it exceeds RUN_WDOG (MB_STATUS.TOO_LONG set).
 A table with no write operation, one of pauses alone or an empty one
-included, is refused the same way, because its marked reads would find
-unknown data. Runs with LBIST content alone are not checked, so images and
-watchdog settings of earlier releases behave as before.
+included, is refused the same way, and so is a configuration with no
+background selected (MB_CFG0.BG = 0), because neither writes the memories
+and the marked reads would find unknown data. Runs with LBIST content alone
+are not checked, so images and watchdog settings of earlier releases behave
+as before.
 
 ``R = [(P + 1) x (L + 8) x N + 8 x soft_shifts + 1,024] + 2 x T(all enabled) + 1 + 96 x NUM_MEMS + 64``
 
@@ -1949,9 +1952,9 @@ Marked read missing or          Fail with reason MBIST, MB_STATUS.COLLAR_FAIL
 misplaced                       set and COLLAR_IDX naming the collar
                                 (section 15.6).
 Configured run longer than      Fail with reason DESC_INVALID and
-RUN_WDOG, or a table without a  MB_STATUS.TOO_LONG set for the length, at the
-write operation                 descriptor check and before the token is
-                                requested (section 15.9).
+RUN_WDOG, a table without a     MB_STATUS.TOO_LONG set for the length, at the
+write operation, or no          descriptor check and before the token is
+background selected             requested (section 15.9).
 Double-bit error in a repair    That memory's record is loaded empty and
 record                          MB_STATUS.REP_DED is set. The MBIST phase
                                 still runs for diagnosis, and the run fails

@@ -221,7 +221,7 @@ module nsn_mbist_len
           done_r     <= 1'b1;
           run_len_r  <= length_r;
           too_long_r <= (length_r > i_run_wdog);
-          refused_r  <= (length_r > i_run_wdog) || !write_r;
+          refused_r  <= (length_r > i_run_wdog) || !write_r || (bg_count == '0);
         end
 
         default: state_r <= LN_IDLE;

@@ -1039,14 +1039,12 @@ def simulate(case, lbist=None, fuse_ded=(), loaded_before=True):
     # Descriptor check
     # -------------------------------------------------------------------------
     out.run_len = run_length(cfg, shapes, lbist)
-    if out.run_len > case.run_wdog or not cfg.has_write():
+    if out.run_len > case.run_wdog or not cfg.has_write() or not cfg.backgrounds():
         out.refused = True
         out.verdict, out.reason = "fail", "DESC_INVALID"
         if out.run_len > case.run_wdog:
             out.mb_status |= ST_TOO_LONG
         return finish()
-    if not cfg.backgrounds():
-        raise ModelError("no background selected")
 
     # -------------------------------------------------------------------------
     # Repair load and test pass

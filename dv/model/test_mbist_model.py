@@ -482,6 +482,12 @@ def test_too_long_and_no_write_are_refused():
         assert out.refused and not out.mb_status & mb.ST_TOO_LONG
 
 
+def test_no_background_is_refused():
+    _, out = run({"bg_sel": []})
+    assert out.refused and out.reason == "DESC_INVALID" and not out.phase
+    assert not out.mb_status & mb.ST_TOO_LONG and not out.slots
+
+
 # =============================================================================
 # Bus slots
 # =============================================================================

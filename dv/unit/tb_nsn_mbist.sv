@@ -1327,6 +1327,21 @@ module tb_nsn_mbist_run
     length_case("length over the watchdog", c, l, run_length(c, l) - 1, 0);
     length_case("length at the watchdog", c, l, run_length(c, l), 0);
 
+    // No background selected: nothing is written, so the marked reads find
+    // unknown data, as with a table without a write
+    begin : no_background
+      mb_cfg_t none;
+      none        = c;
+      none.bg_sel = '0;
+      mb_cfg      = none;
+      tick();
+      pulse(len_start);
+      while (!len_done) tick();
+      check(len_refused, "run without a background not refused");
+      mb_cfg = c;
+      tick();
+    end
+
     l.pat_count = 20'hF_FFFF;
     l.shift_len = 11'd1024;
     l.div_sel   = DIV_8;
