@@ -1793,13 +1793,18 @@ and the marked reads would find unknown data. Runs with LBIST content alone
 are not checked, so images and watchdog settings of earlier releases behave
 as before.
 
-``R = [(P + 1) x (L + 8) x N + 8 x soft_shifts + 1,024] + 2 x T(all enabled) + 1 + 96 x NUM_MEMS + 64``
+``R = [(P + 1) x (L + 8) x N + 8 x soft_shifts + 1,024] + 2 x T(all enabled) + 1 + 96 x NUM_MEMS + 64 + H + 64``
 
 The bracket is the LBIST term and is counted only with LBIST content. The
-other terms allow a test pass, the merge cycle and a verify pass over every
-enabled memory, and the repair load. A register run
-with MBIST content alone compares no signature, so it needs no GOLDEN_EN
-and never ends with NO_GOLDEN.
+next terms allow a test pass, the merge cycle and a verify pass over every
+enabled memory, and the repair load. The run watchdog counts on through
+the token release and the partition-reset hold up to o_done, so R also
+holds H, which is part_rst_cycles (0 taken as 1), and 64 cycles for the
+release. The release term is enough when i_pwr_gnt falls within 60 cycles
+of o_pwr_req. A run that loads the repair again at its end, after
+i_rep_rst_n has cleared LOADED, takes one more repair load, which R does
+not count. A register run with MBIST content alone compares no signature,
+so it needs no GOLDEN_EN and never ends with NO_GOLDEN.
 
 The key-on run of the requirement has LBIST content, so its sequence and
 its time are those of section 8 and do not change with this section. With

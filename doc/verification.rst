@@ -63,8 +63,8 @@ tb_nsn_mbist    the engine at 4 and 16 memories against a bus sequence built
                 each pass, loads from OTP with a double-bit record, window
                 loads and readouts with a chain model, give-ups, the window
                 kept through a load cut in its shift and cleared by a reset
-                in a readout, run lengths, the refusal of a run with no
-                background
+                in a readout, run lengths with the partition-reset hold,
+                the refusal of a run with no background
 tb_nsn_mcol     five collar shapes: functional traffic through repaired rows
                 and IOs against a fault-free memory, every bus slot of a
                 random operation stream, backgrounds, row-fast order,

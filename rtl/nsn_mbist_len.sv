@@ -14,7 +14,8 @@ module nsn_mbist_len
     // Only the content, table, backgrounds, groups and enables are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  mb_cfg_t              i_mb_cfg,
-    // Only the pattern count, shift length, divide and soft start are read
+    // Only the pattern count, shift length, divide, soft start and partition
+    // reset hold are read
     input  cfg_t                 i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic    [WDOG_W-1:0] i_run_wdog,
@@ -39,6 +40,8 @@ module nsn_mbist_len
   localparam int unsigned PAUSE_SHIFT = 8;  // 256 cycles a unit
   localparam int unsigned PASS_FIXED = 1 + 2 + MBIST_LAT;  // clear, queries, answers
   localparam int unsigned LOAD_FIXED = 1 + 96 * NUM_MEMS + 64;
+  localparam int unsigned RELEASE_FIXED = 64;  // token release
+  localparam int unsigned TAIL_W = CNT16_W + 1;
   localparam int unsigned LBIST_FIXED = 1024;
 
   typedef enum logic [3:0] {
@@ -94,6 +97,7 @@ module nsn_mbist_len
   logic     [      BG_CNT_W-1:0] adds_r;
   logic     [       TOTAL_W-1:0] total_r;
   logic     [     LEN_ACC_W-1:0] base_r;
+  logic     [        TAIL_W-1:0] tail_r;
   logic     [     LEN_ACC_W-1:0] product_r;
   logic                          product_sat_r;
   logic     [     MUL_IDX_W-1:0] bit_r;
@@ -118,6 +122,9 @@ module nsn_mbist_len
   logic                          elem_pause;
   logic                          elem_write;
   logic     [      BG_CNT_W-1:0] bg_count;
+  logic     [       CNT16_W-1:0] hold;
+
+  assign hold = (i_cfg.part_rst_cycles == '0) ? CNT16_W'(1) : i_cfg.part_rst_cycles;
 
   always_comb begin
     elem       = i_mb_cfg.elems[elem_r];
@@ -251,6 +258,7 @@ module nsn_mbist_len
 
       LN_ELEM: begin
         elem_r <= elem_r + 1'b1;
+        tail_r <= TAIL_W'(LOAD_FIXED + RELEASE_FIXED) + TAIL_W'(hold);
         if (elem_march) begin
           ops_r   <= ops_r + OPS_W'(elem.count) + 1'b1;
           write_r <= write_r || elem_write;
@@ -284,7 +292,7 @@ module nsn_mbist_len
       end
 
       LN_BASE: begin
-        base_r        <= {total_r, 1'b0} + LEN_ACC_W'(LOAD_FIXED);
+        base_r        <= {total_r, 1'b0} + LEN_ACC_W'(tail_r);
         product_r     <= '0;
         product_sat_r <= 1'b0;
         bit_r         <= MUL_IDX_W'(MUL_W - 1);

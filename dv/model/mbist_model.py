@@ -346,14 +346,17 @@ def cfg_pass_length(cfg, shapes, members):
                        pass_groups(cfg, shapes, members))
 
 
-def run_length(cfg, shapes, lbist=None):
+def run_length(cfg, shapes, lbist=None, part_rst_cycles=16):
     """R of the descriptor check, saturated to 32 bits.
 
     lbist is (P, L, N, soft_shifts) and counts only with LBIST content.
+    The partition-reset hold (0 taken as 1) and 64 cycles of token release
+    are counted for every run.
     """
     num_mems = len(shapes)
     total = 2 * cfg_pass_length(cfg, shapes, enabled_memories(cfg, num_mems))
     total += 1 + 96 * num_mems + 64
+    total += max(part_rst_cycles, 1) + 64
     if cfg.has_lbist:
         P, L, N, soft = lbist
         total += (P + 1) * (L + 8) * N + 8 * soft + 1024
@@ -1002,10 +1005,11 @@ def check_analyzers(collars, failed, out, name):
         out.searched.append((name, k))
 
 
-def simulate(case, lbist=None, fuse_ded=(), loaded_before=True):
+def simulate(case, lbist=None, fuse_ded=(), loaded_before=True, part_rst_cycles=16):
     """Expected MBIST side of one run.
 
-    lbist is (P, L, N, soft_shifts) of the run's LBIST record. fuse_ded
+    lbist is (P, L, N, soft_shifts) of the run's LBIST record and
+    part_rst_cycles its partition-reset hold. fuse_ded
     names the memories whose OTP record has a double-bit error; they load
     as no repair, at power-up and at a reload from fuses alike.
     """
@@ -1038,7 +1042,7 @@ def simulate(case, lbist=None, fuse_ded=(), loaded_before=True):
     # -------------------------------------------------------------------------
     # Descriptor check
     # -------------------------------------------------------------------------
-    out.run_len = run_length(cfg, shapes, lbist)
+    out.run_len = run_length(cfg, shapes, lbist, part_rst_cycles)
     if out.run_len > case.run_wdog or not cfg.has_write() or not cfg.backgrounds():
         out.refused = True
         out.verdict, out.reason = "fail", "DESC_INVALID"

@@ -565,7 +565,8 @@ def run_mbist(mb_case, reading, image, base, cfg):
             raise SystemExit(f"error: repair record {k} decodes to {data:016x}")
 
     lbist = (cfg.pat_count, cfg.shift_len, cfg.divide, cfg.soft_shifts)
-    outcome = mbist_model.simulate(mb_case, lbist, fuse_ded)
+    outcome = mbist_model.simulate(mb_case, lbist, fuse_ded,
+                                   part_rst_cycles=cfg.part_rst_cycles)
     outcome.record_secs = record_secs
     content = mb_case.cfg.content
     stream_secs = reading.sec_count - len([n for n in otp_image.descriptor_order(True)

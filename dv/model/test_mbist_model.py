@@ -71,11 +71,24 @@ def test_run_length_formula():
     shapes = mb.FIXTURE_SHAPES
     T = 1 + (2 * 11 * 1024 + 4 + 2) + 2 + 4
     assert mb.cfg_pass_length(cfg, shapes, [0, 1, 2, 3]) == T
-    assert mb.run_length(cfg, shapes) == 2 * T + 1 + 96 * 4 + 64
+    assert mb.run_length(cfg, shapes) == 2 * T + 1 + 96 * 4 + 64 + 16 + 64
+    assert mb.run_length(cfg, shapes, part_rst_cycles=0) == 2 * T + 1 + 96 * 4 + 64 + 1 + 64
+    assert mb.run_length(cfg, shapes, part_rst_cycles=65_535) == \
+        2 * T + 1 + 96 * 4 + 64 + 65_535 + 64
     cfg.content = mb.CONTENT_MB_LB
     P, L, N, soft = LBIST
-    assert mb.run_length(cfg, shapes, LBIST) == \
-        (P + 1) * (L + 8) * N + 8 * soft + 1024 + 2 * T + 1 + 96 * 4 + 64
+    assert mb.run_length(cfg, shapes, LBIST, 100) == \
+        (P + 1) * (L + 8) * N + 8 * soft + 1024 + 2 * T + 1 + 96 * 4 + 64 + 100 + 64
+
+
+def test_run_length_counts_the_partition_reset():
+    table = {"elements": ["up w0", "pause 8000", "up r0"], "bg_sel": [0]}
+    _, short = run(dict(table, run_wdog=1 << 32), part_rst_cycles=1)
+    _, edge = run(dict(table, run_wdog=short.run_len), part_rst_cycles=1)
+    assert not edge.refused
+    _, long = run(dict(table, run_wdog=short.run_len), part_rst_cycles=5000)
+    assert long.refused and long.mb_status & mb.ST_TOO_LONG
+    assert long.run_len == short.run_len + 4999
 
 
 def test_trace_length_is_pass_length():

@@ -291,9 +291,12 @@ package tb_pkg;
     return total;
   endfunction
 
-  // Run length of the descriptor check for MBIST content alone
-  function automatic longint unsigned mb_run_len_mbist(input logic [31:0] cfg[7]);
-    return 2 * mb_pass_len(cfg, cfg[6][15:0]) + 1 + 96 * MB_NUM_MEMS + 64;
+  // Run length of the descriptor check for MBIST content alone; hold is
+  // part_rst_cycles
+  function automatic longint unsigned mb_run_len_mbist(input logic [31:0] cfg[7],
+                                                       input int unsigned hold);
+    return 2 * mb_pass_len(cfg, cfg[6][15:0]) + 1 + 96 * MB_NUM_MEMS + 64 +
+        ((hold == 0) ? 1 : hold) + 64;
   endfunction
 
   // Bits of a repair record that the collar keeps, and its parameter bits

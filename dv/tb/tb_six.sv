@@ -1512,7 +1512,7 @@ module tb_six;
 
   // Run length R of a run with MBIST content alone
   function automatic longint unsigned mb_run_len();
-    return 2 * mb_pass_len(mb_test_set()) + 1 + 96 * SIX_NUM_MEMS + 64;
+    return 2 * mb_pass_len(mb_test_set()) + 1 + 96 * SIX_NUM_MEMS + 64 + part_rst_cycles() + 64;
   endfunction
 
   // ==========================================================================

@@ -283,8 +283,10 @@ task automatic mb_check_formulas();
   longint unsigned        verify_len;
   mb_read_cfg(cfg);
   if (cfg[0][1:0] == CONTENT_MBIST) begin
+    logic [31:0] cfg6;
+    u_apb.read_ok(REG_CFG0 + 12'd24, cfg6);
     u_apb.read_ok(REG_MB_RUN_LEN, value);
-    expect_eq("MB_RUN_LEN against the formula", 64'(value), mb_run_len_mbist(cfg));
+    expect_eq("MB_RUN_LEN against the formula", 64'(value), mb_run_len_mbist(cfg, cfg6[31:16]));
   end
   if (!mb_result["PHASE"][0]) return;
   test_len   = mb_pass_len(cfg, cfg[6][15:0]);

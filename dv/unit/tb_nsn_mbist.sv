@@ -1160,6 +1160,7 @@ module tb_nsn_mbist_run
           8 * longint'(l.soft_shifts) + 1024;
     end
     r += 2 * pass_length(c, c.mem_en[NUM_MEMS-1:0]) + 1 + 96 * NUM_MEMS + 64;
+    r += ((l.part_rst_cycles == 0) ? 1 : longint'(l.part_rst_cycles)) + 64;
     return (r > 64'hFFFF_FFFF) ? 64'hFFFF_FFFF : r;
   endfunction
 
@@ -1326,6 +1327,12 @@ module tb_nsn_mbist_run
     length_case("length, MBIST only", c, l, 64'hFFFF_FFFF, 0);
     length_case("length over the watchdog", c, l, run_length(c, l) - 1, 0);
     length_case("length at the watchdog", c, l, run_length(c, l), 0);
+    l.part_rst_cycles = 16'hFFFF;
+    length_case("length with the longest partition reset", c, l, run_length(c, l), 0);
+    length_case("partition reset over the watchdog", c, l, run_length(c, l) - 1, 0);
+    l.part_rst_cycles = 16'd1;
+    length_case("length with a partition reset of 1", c, l, run_length(c, l), 0);
+    l.part_rst_cycles = '0;
 
     // No background selected: nothing is written, so the marked reads find
     // unknown data, as with a table without a write
