@@ -428,8 +428,8 @@ it.
        requested.
      - Top-level ``mb_too_long`` (no token request, MB_RUN_LEN equal to
        the formula); ``unit-tb_nsn_mbist`` (lengths at and around the
-       limit, saturation), ``unit-tb_nsn_kon_mb`` (refusal before the
-       token).
+       limit, saturation, partition-reset holds of 1 and 65,535),
+       ``unit-tb_nsn_kon_mb`` (refusal before the token).
    * - DR-25
      - Requirement 2 loosened. The key-on run with its LBIST content plus
        one MBIST pass took about 23.4 ms against 23 ms, and the closing w0
@@ -468,3 +468,54 @@ it.
      - Top-level ``mb_stuck_fail``, ``mb_stuck_en``;
        ``unit-tb_nsn_mbist`` (fail line stuck at 0 and 1, held one cycle
        too long).
+
+5.1 RTL Review
+--------------
+
+The memory BIST RTL was then read line by line against the specification.
+The three cases below were found and fixed in the RTL, the specification
+and the reference model. Lesser cases found in the same reading are listed
+as known issues in the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R5-1
+     - An abort, a run watchdog expiry or a start-watchdog give-up while a
+       repair load shifted left the repair window rotated by the shifts
+       already made. A later load command then wrote the rotated bits into
+       every collar, so fused rows and IOs were dropped and others steered.
+     - medium
+     - The window never rotates. Shift j sends window bit j, and a readout
+       writes the received bit back into bit j, so a cut load leaves the
+       window as it was (section 15.5 of the specification).
+     - ``unit-tb_nsn_mbist`` (abort inside the setup shift with 4 and 16
+       memories, window and collars checked after a later window load,
+       REP_WIN read during the shift, a block reset inside a readout)
+   * - R5-2
+     - A run with MBIST content and no background selected ran its table
+       zero times and wrote nothing, so the marked reads met stale or
+       unknown data and the verdict was random.
+     - low
+     - The descriptor check refuses such a run as it refuses a table
+       without a write operation.
+     - ``unit-tb_nsn_mbist`` (refusal with no background),
+       ``make model-test`` (the model refuses it too)
+   * - R5-3
+     - The run length R of the descriptor check left out the partition
+       reset hold and the token release, which the run watchdog counts,
+       so a run accepted at RUN_WDOG equal to R could still end with
+       RUN_WDOG at a long part_rst_cycles.
+     - medium
+     - R adds the hold (part_rst_cycles, 0 taken as 1) and 64 cycles for
+       the token release.
+     - ``unit-tb_nsn_mbist`` (holds of 0, 1 and 65,535, and a watchdog
+       one cycle short of R),
+       ``mb_too_long`` (MB_RUN_LEN against the formula with the hold),
+       ``make model-test``
