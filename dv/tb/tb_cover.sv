@@ -10,6 +10,8 @@ module tb_cover
     input logic                   i_clk,
     input logic                   i_rst_n,
     input logic                   i_axi_rst_n,
+    input logic                   i_rep_rst_n,
+    input logic                   i_collar_rst_n,
     input logic                   i_trst_n,
     input logic                   i_tck,
     input logic                   i_tms,
@@ -55,6 +57,7 @@ module tb_cover
     input logic [           15:0] i_otp_addr,
     input logic [           15:0] i_otp_base,
     input logic [            3:0] i_mb_fault_kinds,
+    input logic [            3:0] i_mem_ce,
 
     // Nets inside the block, listed in the bind statement below
     input cfg_t                   i_cfg,
@@ -130,6 +133,8 @@ module tb_cover
       bins run_wdog = {RSN_RUN_WDOG};
       bins no_golden = {RSN_NO_GOLDEN};
       bins desc_invalid = {RSN_DESC_INVALID};
+      bins mbist = {RSN_MBIST};
+      bins rep_load = {RSN_REP_LOAD};
     }
   endgroup
 
@@ -151,13 +156,14 @@ module tb_cover
     }
   endgroup
 
-  // Reset kinds: 0 i_rst_n, 1 i_axi_rst_n, 2 TRST*, 3 TLR
+  // Reset kinds: 0 i_rst_n, 1 i_axi_rst_n, 2 TRST*, 3 TLR, 4 i_rep_rst_n
   covergroup cg_reset_traffic with function sample (int unsigned kind);
     cp_kind: coverpoint kind {
       bins clk_rst = {0};
       bins axi_rst = {1};
       bins trst = {2};
       bins tlr = {3};
+      bins rep_rst = {4};
     }
   endgroup
 
@@ -167,6 +173,7 @@ module tb_cover
       bins axi_rst = {1};
       bins trst = {2};
       bins tlr = {3};
+      bins rep_rst = {4};
     }
   endgroup
 
@@ -299,10 +306,11 @@ module tb_cover
   // ==========================================================================
   // Run events
   // ==========================================================================
-  logic done_q = 1'b0;
-  logic test_mode_q = 1'b0;
-  logic seq_abort_q = 1'b0;
-  bit   ckpt_in_window = 1'b0;
+  logic    done_q = 1'b0;
+  logic    test_mode_q = 1'b0;
+  logic    seq_abort_q = 1'b0;
+  bit      ckpt_in_window = 1'b0;
+  reason_e reason_q = RSN_NONE;
 
   always @(posedge i_clk) begin
     if (i_rst_n) begin
@@ -312,6 +320,12 @@ module tb_cover
       if (i_done && !done_q) begin
         reason_cov.sample(i_reason);
       end
+
+      // A repair lost with the partition running is reported outside a run
+      if (i_reason == RSN_REP_LOAD && reason_q != RSN_REP_LOAD && !i_busy) begin
+        reason_cov.sample(i_reason);
+      end
+
       if (i_run_start) begin
         start_source_cov.sample(i_source);
       end
@@ -332,6 +346,7 @@ module tb_cover
     end
     done_q      <= i_done;
     test_mode_q <= i_test_mode;
+    reason_q    <= i_reason;
   end
 
   // ==========================================================================
@@ -677,6 +692,29 @@ module tb_cover
   end
 
   // ==========================================================================
+  // Repair reset
+  // ==========================================================================
+  // The memories are in use while a functional request, a partition-side
+  // AXI4 transaction or a collar enable is seen. The access after the reset
+  // is a functional request in the first cycle with o_rep_rst_n high, when
+  // the collars have just left reset.
+  logic rep_rst_n_q = 1'b1;
+  logic collar_rst_n_q = 1'b1;
+  logic mem_traffic_q = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (rep_rst_n_q && !i_rep_rst_n && i_rst_n && i_axi_rst_n && i_trst_n && mem_traffic_q) begin
+      reset_traffic_cov.sample(4);
+    end
+    if (!collar_rst_n_q && i_collar_rst_n && i_mem_ce != '0) begin
+      reset_access_cov.sample(4);
+    end
+    rep_rst_n_q    <= i_rep_rst_n;
+    collar_rst_n_q <= i_collar_rst_n;
+    mem_traffic_q  <= i_mem_ce != '0 || axi_traffic || i_mb_en != '0;
+  end
+
+  // ==========================================================================
   // In-field outcomes at the pins and in IF_STATUS
   // ==========================================================================
   // In-field testing counts as enabled from an accepted enable until a read
@@ -792,6 +830,8 @@ bind tb_top tb_cover u_cover (
     .i_clk        (clk),
     .i_rst_n      (rst_n),
     .i_axi_rst_n  (axi_rst_n),
+    .i_rep_rst_n  (rep_rst_n),
+    .i_collar_rst_n(cut_rep_rst_n),
     .i_trst_n     (tap_trst_n),
     .i_tck        (tck),
     .i_tms        (tms),
@@ -837,6 +877,7 @@ bind tb_top tb_cover u_cover (
     .i_otp_addr   (otp_addr),
     .i_otp_base   (otp_base),
     .i_mb_fault_kinds(mb_fault_kinds),
+    .i_mem_ce     ({f_ce[3], f_ce[2], f_ce[1], f_ce[0]}),
     .i_cfg        (u_dut.cfg),
     .i_run_start  (u_dut.run_start),
     .i_source     (u_dut.source),
