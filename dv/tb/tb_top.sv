@@ -1601,6 +1601,7 @@ module tb_top;
   `include "tb_tests_if.svh"
   `include "tb_if_harness.svh"
   `include "tb_tests_mb.svh"
+  `include "tb_tests_cov.svh"
 
   initial begin : main
     int unsigned     value;
@@ -1696,6 +1697,7 @@ module tb_top;
         if (!handled) run_tests_tap(test_name, handled);
         if (!handled) run_tests_wdog(test_name, handled);
         if (!handled) run_tests_if(test_name, handled);
+        if (!handled) run_tests_cov(test_name, handled);
         if (!handled) run_tests_mb(test_name, handled);
         if (!handled) $fatal(1, "unknown test %s", test_name);
       end
