@@ -603,14 +603,17 @@ cg_abort_phase        abort in the shift phase, pre_settle,    at the first cycl
                       cycle                                    pins against the record's pulses
 cg_reseed             reseed between checkpoints, reseed in    at each reseed
                       the window of a checkpoint
-cg_reason             reasons 0 to 9 (section 7)               at each rise of o_done
+cg_reason             reasons 0 to 9 (section 7), MBIST and    at each rise of o_done, and for
+                      REP_LOAD                                 REP_LOAD also as the reason takes
+                                                               it with o_busy low
 cg_start_source       i_pwr_good, i_sm_start, APB, TAP         at each accepted start
 cg_mask_code          code[15:14] of 0, 1, 2 and 3             at each mask swap of a run with
                                                                comp_mode and comp_mask_en
-cg_reset_traffic      i_rst_n, i_axi_rst_n, TRST* and TLR,     at the assertion, with the other
-                      each asserted alone in mid-traffic       pin resets high
+cg_reset_traffic      i_rst_n, i_axi_rst_n, TRST*, TLR and     at the assertion, with the other
+                      i_rep_rst_n, each asserted alone in      pin resets high
+                      mid-traffic
 cg_reset_access       an access in the first cycle after       at the pins
-                      each reset ends
+                      each reset ends, i_rep_rst_n included
 cg_jtag_in_system     REG_ACCESS and ATE_CTRL issued during    at Update-DR of a TAP model
                       an in-system run                         driven from the pins
 ===================== ======================================== ==================================
@@ -619,12 +622,18 @@ Traffic at a reset is, for i_rst_n, an APB access, a partition-side AXI4
 transaction outstanding, a TAP request in flight or test mode. For
 i_axi_rst_n it is an AXI4 transaction outstanding or a valid raised. For
 TRST* and TLR it is a TAP request in flight or a DR or IR scan, for TLR
-within the last five TCK cycles. The access after a reset is a PSEL in the
+within the last five TCK cycles. For i_rep_rst_n it is a functional
+request of a collared memory, an AXI4 transaction outstanding or a valid
+raised, or a collar enable high. The access after a reset is a PSEL in the
 first cycle with i_rst_n high and an AXI4 valid in the first cycle with
 i_axi_rst_n high. A TAP reset ends when the controller leaves
 Test-Logic-Reset, for TRST* at the first TCK edge after the pin rises, and
 the access is the controller going on from Run-Test/Idle to
-Select-DR-Scan at the next edge.
+Select-DR-Scan at the next edge. The repair reset ends when o_rep_rst_n
+rises, and the access is a functional request in the first cycle with
+o_rep_rst_n high, which the collar takes at its first edge out of reset.
+Test rep_rst_first_ce makes that request and checks the data written, the
+reload from OTP before the partition is released and the verdict REP_LOAD.
 
 The checker watches the pins wherever they show the event. The nets
 inside the block that it reads are listed below.
@@ -696,11 +705,12 @@ cg_mb_run             LBIST, MBIST, MBIST then LBIST; repair   at o_done of each
 7 Not Covered
 =============
 
-cg_reason has no bins for the reasons MBIST and REP_LOAD, and
-cg_reset_traffic and cg_reset_access have none for i_rep_rst_n. These
-cases are checked by the tests that cause them (mb_unrep, mb_stuck_fail,
-mb_rep_rst_*, mb_first_access and mb_first_axi) but are not counted as
-cover points.
+The reasons MBIST and REP_LOAD are counted by the bins mbist and rep_load
+of cg_reason, and i_rep_rst_n by the bins rep_rst of cg_reset_traffic and
+cg_reset_access. Functional requests of memory 0 are made inside the
+slice and are not seen at the pins, so the traffic and the access of the
+repair reset are those of memories 1 to 3. The other resets of these two
+groups are counted whatever the state of i_rep_rst_n.
 
 The synthesized netlist runs keyon_n2, if_slices_n2 and the reset check
 from X only (``make netlist-sim``). Every other test runs on the RTL.
