@@ -127,6 +127,9 @@ fence_*                 AXI4 traffic through a run, resets of either domain
 tap_*                   IDCODE, BYPASS, register access, MISR readout,
                         lockout, TAP-driven run, compression session, each
                         reset in mid-access, APB and TAP in one cycle
+lock_load_apb,          TAP lockout and refused writes during a load command
+lock_load_tap           of APB after a run of the TAP, and of the TAP after
+                        a run of APB
 comp_*, mask_*          compression entry, solved cubes at the chain inputs,
                         tester outputs with failing and X chains, mask codes,
                         mask records at their patterns, double-bit error in a

@@ -1602,6 +1602,7 @@ module tb_top;
   `include "tb_if_harness.svh"
   `include "tb_tests_mb.svh"
   `include "tb_tests_cov.svh"
+  `include "tb_tests_lock.svh"
 
   initial begin : main
     int unsigned     value;
@@ -1699,6 +1700,7 @@ module tb_top;
         if (!handled) run_tests_if(test_name, handled);
         if (!handled) run_tests_cov(test_name, handled);
         if (!handled) run_tests_mb(test_name, handled);
+        if (!handled) run_tests_lock(test_name, handled);
         if (!handled) $fatal(1, "unknown test %s", test_name);
       end
     endcase
