@@ -81,6 +81,9 @@ module tb_kon_bound_sva;
   // memory BIST and repair
   mb_cfg_t           mb_cfg;
   logic              rep_load_cmd;
+  logic              cmd_main;
+  logic              cmd_noise = 1'b0;
+  logic              pass_rail;
   logic              rep_read_cmd;
   logic              len_start;
   logic              len_done;
@@ -151,7 +154,7 @@ module tb_kon_bound_sva;
       .o_part_rst_n    (),
       .o_in_system     (),
       .o_done          (done),
-      .o_pass_rail     (),
+      .o_pass_rail     (pass_rail),
       .o_fail_rail     (),
       .o_busy          (busy),
       .o_reason        (),
@@ -290,6 +293,7 @@ module tb_kon_bound_sva;
   int unsigned phase_rate;
   int unsigned load_rate;
   int unsigned lost_rate;
+  int unsigned cmd_rate;
   int unsigned mb_phases = 0;
   int unsigned run_loads = 0;
   int unsigned out_quits = 0;
@@ -374,7 +378,9 @@ module tb_kon_bound_sva;
   // The run length check, the phase and the loads answer after a random
   // wait, late or never. A load sets the loaded flag when it finishes or is
   // given up, a readout holds the chain for a few cycles, and the flag falls
-  // at random as on a repair reset.
+  // at random as on a repair reset. A give-up sets the flag also when no
+  // load was started, as the repair chain does, because the key-on manager
+  // would otherwise retry a load that never starts for ever.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       len_busy_r   <= 1'b0;
@@ -427,7 +433,7 @@ module tb_kon_bound_sva;
       loaded <= 1'b0;
     end else if (chance(lost_rate) && chance(5)) begin
       loaded <= 1'b0;
-    end else if (load_done) begin
+    end else if (load_done || load_giveup) begin
       loaded <= 1'b1;
     end
   end
@@ -445,6 +451,73 @@ module tb_kon_bound_sva;
     end
     if (rst_n && done && !done_q && u_kon.cmd_r) begin
       cmd_verdicts <= cmd_verdicts + 1;
+    end
+  end
+
+  // ==========================================================================
+  // Load commands at any point
+  // ==========================================================================
+  // Besides the starts of the run loop, load commands come at random in
+  // every phase, so also in a run, in a session, in a readout or a load
+  // outside a run, and with a start or an abort. One that meets o_busy or
+  // in-field testing must start nothing, and a load command never ends with
+  // the pass rail.
+  int unsigned cmd_taken = 0;
+  int unsigned cmd_in_run = 0;
+  int unsigned cmd_in_session = 0;
+  int unsigned cmd_in_chain = 0;
+  int unsigned cmd_in_load = 0;
+  int unsigned cmd_with_start = 0;
+  int unsigned cmd_after_read = 0;
+  int unsigned cmd_errors = 0;
+  int unsigned read_end_age = 1000;
+  logic        cmd_refused_q = 1'b0;
+
+  assign rep_load_cmd = cmd_main || cmd_noise;
+
+  // Loads outside a run are short and rare, so they draw more commands
+  always @(negedge clk) begin
+    cmd_noise <= rst_n && ((chance(cmd_rate) && chance(10)) || (u_kon.load_out && chance(5)));
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_start || read_left != 0) begin
+      read_end_age <= 0;
+    end else if (read_end_age < 1000) begin
+      read_end_age <= read_end_age + 1;
+    end
+
+    cmd_refused_q <= rst_n && rep_load_cmd && (busy || if_active || if_cfg_in.enable);
+    if (rst_n && cmd_refused_q && u_kon.run_start_r) begin
+      $error("FAIL: load command taken while busy or in-field testing was on");
+      cmd_errors <= cmd_errors + 1;
+    end else if (rst_n && done && !done_q && u_kon.cmd_r && pass_rail) begin
+      $error("FAIL: load command ended with the pass rail");
+      cmd_errors <= cmd_errors + 1;
+    end
+
+    if (rst_n && rep_load_cmd) begin
+      if (u_kon.cmd_accept) begin
+        cmd_taken <= cmd_taken + 1;
+      end
+      if (u_kon.busy_r) begin
+        cmd_in_run <= cmd_in_run + 1;
+      end
+      if (if_active || if_cfg_in.enable) begin
+        cmd_in_session <= cmd_in_session + 1;
+      end
+      if (u_kon.chain_hold) begin
+        cmd_in_chain <= cmd_in_chain + 1;
+      end
+      if (u_kon.load_out || u_kon.load_due) begin
+        cmd_in_load <= cmd_in_load + 1;
+      end
+      if (u_kon.start_req || u_kon.abort_req) begin
+        cmd_with_start <= cmd_with_start + 1;
+      end
+      if (u_kon.cmd_accept && read_end_age < 16) begin
+        cmd_after_read <= cmd_after_read + 1;
+      end
     end
   end
 
@@ -536,6 +609,12 @@ module tb_kon_bound_sva;
     repeat (n) @(negedge clk);
   endtask
 
+  task automatic pulse_load_cmd();
+    cmd_main = 1'b1;
+    step(1);
+    cmd_main = 1'b0;
+  endtask
+
   task automatic pick_environment();
     gnt_rate      = ($urandom_range(0, 4) == 0) ? 0 : $urandom_range(5, 100);
     gnt_drop_rate = ($urandom_range(0, 4) == 0) ? 0 : $urandom_range(5, 100);
@@ -551,6 +630,7 @@ module tb_kon_bound_sva;
     phase_rate    = ($urandom_range(0, 4) == 0) ? 0 : $urandom_range(1, 20);
     load_rate     = ($urandom_range(0, 4) == 0) ? 0 : $urandom_range(1, 30);
     lost_rate     = ($urandom_range(0, 2) == 0) ? $urandom_range(1, 10) : 0;
+    cmd_rate      = ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, 6);
     mb_cfg         = '0;
     mb_cfg.content = mb_content_e'($urandom_range(0, 2));
     mb_cfg.rep_src = rep_src_e'($urandom_range(0, 3));
@@ -559,6 +639,9 @@ module tb_kon_bound_sva;
   initial begin
     int unsigned waited;
     int unsigned quiet;
+    int unsigned cmd_mode;
+    int unsigned kind;
+    int unsigned cmd_at;
 
     rst_n        = 1'b0;
     axi_rst_n    = 1'b0;
@@ -576,7 +659,7 @@ module tb_kon_bound_sva;
     golden_en    = 1'b0;
     if_cfg       = '0;
     if_enable    = 1'b0;
-    rep_load_cmd = 1'b0;
+    cmd_main     = 1'b0;
     rep_read_cmd = 1'b0;
     pick_environment();
     step(4);
@@ -604,27 +687,32 @@ module tb_kon_bound_sva;
       end
       step($urandom_range(1, 4));
 
-      // a readout now and then, which a start waits for
+      // A readout now and then, which a start waits for. A load command
+      // after it comes inside the chain hold, just after its end or later.
+      kind     = $urandom_range(0, 3);
+      cmd_mode = 0;
       if ($urandom_range(0, 7) == 0) begin
         rep_read_cmd = 1'b1;
         step(1);
         rep_read_cmd = 1'b0;
         step($urandom_range(0, 3));
+        kind     = ($urandom_range(0, 1) == 0) ? 3 : kind;
+        cmd_mode = $urandom_range(0, 2);
       end
 
       // start from a register write, the safety manager, the TAP or a load
       // command
-      case ($urandom_range(
-          0, 3
-      ))
+      case (kind)
         0: begin
           // an APB start is refused while the block shows busy
           while (busy) begin
             step(1);
           end
           reg_start = 1'b1;
+          cmd_main  = ($urandom_range(0, 3) == 0);
           step(1);
           reg_start = 1'b0;
+          cmd_main  = 1'b0;
         end
         1: begin
           sm_start = 1'b0;
@@ -634,23 +722,35 @@ module tb_kon_bound_sva;
         end
         2: begin
           tap_start = 1'b1;
+          cmd_main  = ($urandom_range(0, 3) == 0);
           step(1);
           tap_start = 1'b0;
+          cmd_main  = 1'b0;
         end
         default: begin
-          rep_load_cmd = 1'b1;
-          step(1);
-          rep_load_cmd = 1'b0;
+          if (cmd_mode == 1) begin
+            step($urandom_range(0, 48));
+          end else if (cmd_mode == 2) begin
+            while (u_kon.chain_hold) begin
+              step(1);
+            end
+            step($urandom_range(0, 8));
+          end
+          pulse_load_cmd();
         end
       endcase
 
       // an OTP run may load a new hold count while it runs
+      cmd_at = ($urandom_range(0, 1) == 0) ? $urandom_range(1, 300) : 0;
       waited = 0;
       while (!done && waited < RUN_TIMEOUT) begin
         step(1);
         waited++;
         if (waited == 5 && !reg_cfg_src) begin
           cfg.part_rst_cycles = 16'($urandom_range(0, 8));
+        end
+        if (waited == cmd_at) begin
+          pulse_load_cmd();
         end
 
         // resets inside a run: the block reset stops it
@@ -710,6 +810,9 @@ module tb_kon_bound_sva;
           step(1);
           reg_start = 1'b0;
         end
+        if ($urandom_range(0, 299) == 0) begin
+          pulse_load_cmd();
+        end
         if ($urandom_range(0, 1999) == 0) begin
           axi_rst_n = 1'b0;
           step(2);
@@ -755,10 +858,19 @@ module tb_kon_bound_sva;
              if_decisions, if_forced, if_graced);
     $display("MBIST phases %0d, loads in runs %0d, loads outside runs given up %0d, load commands %0d",
              mb_phases, run_loads, out_quits, cmd_verdicts);
-    if (verdicts < RUNS * 9 / 10 || if_runs != IF_RUNS) begin
+    $display("load commands: %0d accepted, %0d in a run, %0d in a session, %0d with the chain held,",
+             cmd_taken, cmd_in_run, cmd_in_session, cmd_in_chain);
+    $display("  %0d in a load outside a run, %0d with a start or abort, %0d taken after a readout",
+             cmd_in_load, cmd_with_start, cmd_after_read);
+    if (cmd_errors != 0) begin
+      $error("FAIL: %0d load command errors", cmd_errors);
+    end else if (verdicts < RUNS * 9 / 10 || if_runs != IF_RUNS) begin
       $error("FAIL: too few verdicts");
     end else if (mb_phases < 20 || run_loads < 5 || out_quits == 0 || cmd_verdicts < 10) begin
       $error("FAIL: too few MBIST phases, loads or load commands");
+    end else if (cmd_in_run < 20 || cmd_in_session < 20 || cmd_in_chain == 0 || cmd_in_load == 0
+                 || cmd_with_start == 0 || cmd_after_read == 0) begin
+      $error("FAIL: load commands missed a run, a session, a chain hold, a load or a readout end");
     end else if (if_decisions < 100 || if_forced == 0 || if_graced == 0) begin
       $error("FAIL: too few slice decisions, forced ends or abort grace ends");
     end else begin
