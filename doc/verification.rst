@@ -470,12 +470,7 @@ MBIST        mb_clean_mbist, mb_ce_watch,      The memories start unknown, and a
                                                memories never written, whose X must not reach
                                                the MISR. mb_refuse_run starts a run and the
                                                refusals around it from a random state.
-============ ================================= ===============================================
-
-``tap_xrun`` stops at once in Verilator, so it is in neither Verilator
-suite. ``mb_xrun`` needs four states for its unknown memories and is in
-the team suite only. It also runs alone with ``make xrun``.
-
+============ ================================= ========================================
 3.2 Memory BIST Tests
 ---------------------
 
@@ -494,8 +489,10 @@ Tests                       Checks
 mb_clean_mbist,             a clean run of each content; the LBIST words of
 mb_clean_mblb,              MBIST then LBIST equal the key-on run's
 mb_clean_lbist
-mb_sa, mb_tf, mb_cf, mb_af, each fault class, in main and spare cells
-mb_spare_fault
+mb_sa, mb_tf, mb_cf, mb_af, each fault class in main cells, stuck-at
+mb_spare_fault,             cells in a spare row and spare IOs, and
+mb_spare_classes            transition, coupling and decoder faults in the
+                            spare cells of fused repairs
 mb_rep0, mb_rep1, mb_rep2,  repairable sets needing 0, 1 and 2 new spares,
 mb_unrep                    an unrepairable set checked by the exhaustive
                             search
@@ -503,6 +500,10 @@ mb_fuse_soft, mb_soft_off,  a fused repair with a new fault fixed by soft
 mb_rep_off, mb_mblb_repair  repair and verified, soft repair off, repair
                             source off, LBIST signatures with two repair
                             states
+mb_mblb_soft, mb_mblb_unrep MBIST then LBIST over a repair made by the run's
+                            own soft repair, and with an unrepairable memory
+                            (LBIST still runs), both with the model's LBIST
+                            words
 mb_rep_ded, mb_rep_sec      a double-bit and a corrected error in a repair
                             record
 mb_rowfast_groups,          row-fast order with four groups, every background,
@@ -517,6 +518,11 @@ mb_trst_insys_test,
 mb_tlr_insys_verify
 mb_rep_rst_traffic          i_rep_rst_n alone with the partition running:
                             fence, reset, reload, rails at fail, REP_LOAD
+mb_rst_traffic,             i_rst_n, i_axi_rst_n, and TRST* then
+mb_axi_rst_traffic,         Test-Logic-Reset, each alone in functional traffic
+mb_trst_traffic             through repaired rows and IOs after a soft repair:
+                            every word read back as written, a partition
+                            reset by i_axi_rst_n alone, no reload, repair kept
 mb_pwrup_slow,              power-up repair load without autostart with a slow
 mb_pwrup_silent             and a silent OTP, then functional traffic through
                             repaired rows and IOs of the one-port memories

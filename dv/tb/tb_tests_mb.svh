@@ -771,6 +771,103 @@ task automatic test_mb_rep_rst_traffic();
 endtask
 
 // ============================================================================
+// Other resets in functional traffic
+// ============================================================================
+localparam int unsigned MB_TRAFFIC_RST = 0;
+localparam int unsigned MB_TRAFFIC_AXI_RST = 1;
+localparam int unsigned MB_TRAFFIC_TRST = 2;
+
+// After a passing run whose soft repair added spares to fused repairs, the
+// workload runs and every word of memories 1 to 3 is written and read back
+// through the repaired rows and IOs, with one reset pulsed during the
+// traffic of memory 1. None of these resets reaches the collars.
+task automatic test_mb_reset_traffic(input int unsigned kind);
+  longint unsigned done_cycle;
+  int unsigned     reads_before;
+  int unsigned     updates_before;
+  int unsigned     merges_before;
+  int unsigned     rises_before;
+  int unsigned     done_before;
+  int unsigned     delay;
+  int unsigned     part_resets;
+  longint unsigned pulse_cycle;
+  string           what;
+
+  what = kind == MB_TRAFFIC_RST ? "i_rst_n" : kind == MB_TRAFFIC_AXI_RST ? "i_axi_rst_n" :
+         "TRST* and Test-Logic-Reset";
+  mb_load_case();
+  if (!mb_result["VERDICT"][0] || !mb_result.exists("MERGE_SET") || mb_result["MERGE_SET"] == 0) begin
+    $fatal(1, "test %s needs a passing case with soft repair", test_name);
+  end
+  mb_run_case(done_cycle);
+  mb_check_verdict();
+  wait_part_out_of_reset(2000);
+  wl_on = 1'b1;
+  wait_cycles(300);
+  reads_before   = mb_rep_reads;
+  updates_before = mb_updates;
+  merges_before  = mb_merges;
+  rises_before   = mb_part_rises;
+  done_before    = done_rises;
+  delay          = $urandom_range(40, 3 * MB_DEPTH[1] - 40);
+
+  // traffic and the reset
+  fork
+    for (int unsigned k = 1; k < NUM_MEMS; k++) mb_traffic(k);
+    begin
+      wait_cycles(delay);
+      pulse_cycle = cycle;
+      unique case (kind)
+        MB_TRAFFIC_RST: begin
+          @(posedge clk);
+          #(DRIVE_SKEW_PS);
+          rst_n = 1'b0;
+          wait_cycles(12);
+          #(DRIVE_SKEW_PS);
+          rst_n = 1'b1;
+        end
+        MB_TRAFFIC_AXI_RST: begin
+          @(posedge clk);
+          #(DRIVE_SKEW_PS);
+          axi_rst_n = 1'b0;
+          wait_cycles(10);
+          #(DRIVE_SKEW_PS);
+          axi_rst_n = 1'b1;
+        end
+        default: begin
+          u_jtag.reset_trst(3 * TCK_PERIOD_PS);
+          wait_cycles(40);
+          u_jtag.reset_tms();
+        end
+      endcase
+      $display("RESULT: %s from cycle %0d to %0d, %0d cycles into the traffic", what, pulse_cycle, cycle,
+               delay);
+    end
+  join
+  wait_part_out_of_reset(2000);
+  wl_on = 1'b0;
+
+  // The fence stays open through i_rst_n and the TAP resets, so only
+  // i_axi_rst_n resets the partition. The repair-loaded flag is set, so
+  // nothing is reloaded.
+  part_resets = mb_part_rises - rises_before;
+  expect_eq($sformatf("partition resets by %s in traffic", what), 64'(part_resets),
+            64'(kind == MB_TRAFFIC_AXI_RST));
+  expect_eq($sformatf("repair-area reads after %s in traffic", what), 64'(mb_rep_reads - reads_before), 64'(0));
+  expect_eq($sformatf("repair updates after %s in traffic", what), 64'(mb_updates - updates_before), 64'(0));
+  expect_eq($sformatf("merge strobes after %s in traffic", what), 64'(mb_merges - merges_before), 64'(0));
+  expect_eq($sformatf("verdicts after %s in traffic", what), 64'(done_rises - done_before), 64'(0));
+  if (kind == MB_TRAFFIC_RST) begin
+    expect_eq("o_done after i_rst_n in traffic", 64'(done), 64'(0));
+    expect_eq("rails after i_rst_n in traffic", 64'({pass_rail, fail_rail}), 64'(RAILS_FAIL));
+  end
+  wait_quiet(200);
+  if (kind == MB_TRAFFIC_TRST) mb_expect_verdict("after TRST* and Test-Logic-Reset in traffic", 1'b1, REASON_NONE);
+  mb_expect_status_bit($sformatf("after %s in traffic", what), MB_ST_LOADED, 1'b1);
+  mb_expect_repair($sformatf("repair kept through %s in traffic", what), 1'b1);
+endtask
+
+// ============================================================================
 // Power-up repair load and functional traffic
 // ============================================================================
 // Every word of memory k written with random data through the functional
@@ -1425,6 +1522,9 @@ task automatic run_tests_mb(input string name, output bit handled);
     "mb_rep_rst_test":     test_mb_hit(MB_HIT_REP_RST, 1'b0);
     "mb_rep_rst_verify":   test_mb_hit(MB_HIT_REP_RST, 1'b1);
     "mb_rep_rst_traffic":  test_mb_rep_rst_traffic();
+    "mb_rst_traffic":      test_mb_reset_traffic(MB_TRAFFIC_RST);
+    "mb_axi_rst_traffic":  test_mb_reset_traffic(MB_TRAFFIC_AXI_RST);
+    "mb_trst_traffic":     test_mb_reset_traffic(MB_TRAFFIC_TRST);
     "mb_trst_insys_test":  test_mb_hit(MB_HIT_TRST_INSYS, 1'b0);
     "mb_tlr_insys_verify": test_mb_hit(MB_HIT_TLR_INSYS, 1'b1);
     "mb_mfg_tap":          test_mb_mfg_tap();

@@ -11,12 +11,14 @@ TB_CUT_SRCS += $(MB_RTL_SRCS) $(TB_DIR)/tb_mem_model.sv
 # ============================================================================
 MB_CASE_TESTS  := mb_clean_mbist mb_clean_mblb mb_clean_lbist mb_sa mb_tf mb_cf mb_af mb_spare_fault \
                   mb_rep0 mb_rep1 mb_rep2 mb_unrep mb_fuse_soft mb_soft_off mb_rep_ded mb_rep_sec \
-                  mb_rowfast_groups mb_groups3 mb_too_long mb_no_write mb_rep_off
+                  mb_rowfast_groups mb_groups3 mb_too_long mb_no_write mb_rep_off mb_spare_classes \
+                  mb_mblb_soft mb_mblb_unrep
 MB_HIT_TESTS   := mb_abort_test mb_abort_verify mb_wdog_test mb_wdog_verify mb_rst_test mb_rst_verify \
                   mb_axi_rst_test mb_axi_rst_verify mb_trst_test mb_trst_verify mb_rep_rst_test \
                   mb_rep_rst_verify mb_rep_rst_traffic mb_refuse_run mb_trst_insys_test mb_tlr_insys_verify
 MB_STIM_TESTS  := mb_stuck_fail mb_stuck_en mb_ce_watch mb_pwrup_slow mb_pwrup_silent mb_first_access \
-                  mb_mblb_repair mb_mfg_tap mb_first_axi mb_first_tap mb_first_write $(MB_HIT_TESTS)
+                  mb_mblb_repair mb_mfg_tap mb_first_axi mb_first_tap mb_first_write mb_rst_traffic \
+                  mb_axi_rst_traffic mb_trst_traffic $(MB_HIT_TESTS)
 MB_IF_TESTS    := mb_ce_slice mb_refuse_if
 
 TB_TESTS += $(MB_CASE_TESTS) $(MB_STIM_TESTS) $(MB_IF_TESTS)
@@ -37,6 +39,9 @@ TB_CASES_mb_mfg_tap         := mb_rep_off
 TB_CASES_mb_first_axi       := mb_pwrup
 TB_CASES_mb_first_tap       := mb_clean_mbist
 TB_CASES_mb_first_write     := mb_clean_mbist
+TB_CASES_mb_rst_traffic     := mb_fuse_soft
+TB_CASES_mb_axi_rst_traffic := mb_fuse_soft
+TB_CASES_mb_trst_traffic    := mb_fuse_soft
 
 # Every test reads the MBIST files of its case
 $(foreach t,$(MB_CASE_TESTS) $(MB_STIM_TESTS), \
