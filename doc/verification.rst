@@ -564,9 +564,11 @@ figure misses its target.
 =============== ==============================================================
 Target          Figure
 =============== ==============================================================
-tb-long         key-on run time against 8,832,000 cycles, and the MBIST
-                phase time of the runtime_mb case against the pass lengths
-                of section 15.7 of the specification
+tb-long         key-on run time against 8,832,000 cycles, the MBIST phase
+                time of the runtime_mb case against the pass lengths of
+                section 15.7 of the specification, and the pass-length
+                formula against that section's example (180,243 cycles a
+                pass, 360,487 with a verify pass)
 toggle          channel toggling within 2 points of the budget over 1,000
                 patterns, and the group cap
 faultcov        collapsed stuck-at coverage of the key-on run on the fixture

@@ -338,6 +338,8 @@ tb-rand-team:
 # The key-on run of the requirement, then the MBIST phase of the four
 # fixture memories. The second run checks MB_CYCLES and the bus slot by slot
 # against the model, so its pass lengths are printed once it has passed.
+# The pass-length formula is then evaluated for the specification's example
+# of eight 4,096-word memories in two groups.
 tb-long:
 	$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk tb-run TEST=runtime TB_SIM=$(TB_SIM)
 	$(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk tb-run TEST=mb_runtime TB_SIM=$(TB_SIM)
@@ -347,6 +349,12 @@ tb-long:
 	  print("RESULT: mb_runtime: MB_CYCLES and the bus equal the model, %d cycles " \
 	        "(test pass %d, verify pass %d)" % (r["CYCLES"], r["TEST_LEN"], r["VERIFY_LEN"])); \
 	  sys.exit(total != r["CYCLES"])' $(TB_OUT)/runtime_mb/mb_result.txt
+	@$(PYTHON) -c 'import sys; sys.path.insert(0, "dv/model"); import mbist_model as mb; \
+	  table = [el for _, el in mb.MbConfig().table()]; \
+	  test = mb.pass_length(table, 2, [(4096, 4), (4096, 4)]); \
+	  print("RESULT: pass-length formula for the example: %d cycles a pass (180,243), " \
+	        "%d with a verify pass (360,487)" % (test, 2 * test + 1)); \
+	  sys.exit(test != 180243 or 2 * test + 1 != 360487)'
 
 # Every test with its coverage file in $(TB_OUT)/cov. The Makefile's
 # coverage target merges them with the unit testbenches' files.
