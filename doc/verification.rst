@@ -515,7 +515,8 @@ mb_abort_*, mb_wdog_*       abort and run watchdog in the test and the verify
 mb_rst_*, mb_axi_rst_*,     each reset alone in each pass; TCK resets in a
 mb_trst_*, mb_rep_rst_*,    TAP-owned and an in-system run
 mb_trst_insys_test,
-mb_tlr_insys_verify
+mb_tlr_insys_verify,
+mb_tlr_test, mb_tlr_verify
 mb_rep_rst_traffic          i_rep_rst_n alone with the partition running:
                             fence, reset, reload, rails at fail, REP_LOAD
 mb_rst_traffic,             i_rst_n, i_axi_rst_n, and TRST* then
@@ -532,7 +533,9 @@ mb_mfg_tap                  the manufacturing flow through the TAP: raw test,
 mb_refuse_run,              load commands and configuration writes during a
 mb_refuse_if                run and during an in-field session
 mb_ce_slice, mb_ce_watch    no chip enable during in-field slices and test mode
-mb_stuck_fail, mb_stuck_en  a stuck fail line and a stuck enable of one collar
+mb_stuck_fail, mb_stuck_en, a fail line and an enable of one collar, each
+mb_stuck_fail_high,         stuck at 0 and at 1
+mb_stuck_en_high
 mb_first_access,            the first access after each reset ends
 mb_first_axi, mb_first_tap,
 mb_first_write

@@ -530,6 +530,7 @@ localparam int unsigned MB_HIT_TRST = 4;
 localparam int unsigned MB_HIT_REP_RST = 5;
 localparam int unsigned MB_HIT_TRST_INSYS = 6;
 localparam int unsigned MB_HIT_TLR_INSYS = 7;
+localparam int unsigned MB_HIT_TLR = 8;
 
 // Cycles from a pin edge to the last bus strobe: two synchronizer flops,
 // the input register, the key-on manager, the engine and its output flop,
@@ -581,7 +582,8 @@ task automatic test_mb_hit(input int unsigned kind, input bit verify);
   what = $sformatf("%s in the %s pass", kind == MB_HIT_ABORT ? "abort" : kind == MB_HIT_WDOG ? "run watchdog" :
                    kind == MB_HIT_RST ? "i_rst_n" : kind == MB_HIT_AXI_RST ? "i_axi_rst_n" :
                    kind == MB_HIT_TRST ? "TRST*" : kind == MB_HIT_TRST_INSYS ? "TRST* in an in-system run" :
-                   kind == MB_HIT_TLR_INSYS ? "Test-Logic-Reset in an in-system run" : "i_rep_rst_n",
+                   kind == MB_HIT_TLR_INSYS ? "Test-Logic-Reset in an in-system run" :
+                   kind == MB_HIT_TLR ? "Test-Logic-Reset" : "i_rep_rst_n",
                    verify ? "verify" : "test");
   run_goes_on = (kind == MB_HIT_AXI_RST || kind == MB_HIT_TRST_INSYS || kind == MB_HIT_TLR_INSYS);
   mb_load_case();
@@ -602,7 +604,7 @@ task automatic test_mb_hit(input int unsigned kind, input bit verify);
   mb_armed = run_goes_on;
   mb_slot  = -1;
   stim_case = -1;
-  if (kind == MB_HIT_TRST) begin
+  if (kind == MB_HIT_TRST || kind == MB_HIT_TLR) begin
     tap_ate_start(what, done_before);
   end else begin
     start_run(SOURCE_APB, start_cycle);
@@ -651,6 +653,10 @@ task automatic test_mb_hit(input int unsigned kind, input bit verify);
     MB_HIT_TRST: begin
       mb_quiet(cycle + MB_PIN_CYCLES + 2, MBIST_LAT + 2);
       u_jtag.reset_trst(3 * TCK_PERIOD_PS);
+    end
+    MB_HIT_TLR: begin
+      u_jtag.reset_tms();
+      mb_quiet(cycle + MB_PIN_CYCLES + 2, MBIST_LAT + 2);
     end
     MB_HIT_TRST_INSYS, MB_HIT_TLR_INSYS: begin
       if (kind == MB_HIT_TRST_INSYS) u_jtag.reset_trst(3 * TCK_PERIOD_PS);
@@ -1507,6 +1513,8 @@ task automatic run_tests_mb(input string name, output bit handled);
   unique case (name)
     "mb_stuck_fail":       test_mb_stuck(2, 1'b0, 1'b0);
     "mb_stuck_en":         test_mb_stuck(1, 1'b1, 1'b0);
+    "mb_stuck_fail_high":  test_mb_stuck(2, 1'b0, 1'b1);
+    "mb_stuck_en_high":    test_mb_stuck(1, 1'b1, 1'b1);
     "mb_ce_watch":         test_mb_ce_watch();
     "mb_ce_slice":         test_mb_ce_slice();
     "mb_abort_test":       test_mb_hit(MB_HIT_ABORT, 1'b0);
@@ -1519,6 +1527,8 @@ task automatic run_tests_mb(input string name, output bit handled);
     "mb_axi_rst_verify":   test_mb_hit(MB_HIT_AXI_RST, 1'b1);
     "mb_trst_test":        test_mb_hit(MB_HIT_TRST, 1'b0);
     "mb_trst_verify":      test_mb_hit(MB_HIT_TRST, 1'b1);
+    "mb_tlr_test":         test_mb_hit(MB_HIT_TLR, 1'b0);
+    "mb_tlr_verify":       test_mb_hit(MB_HIT_TLR, 1'b1);
     "mb_rep_rst_test":     test_mb_hit(MB_HIT_REP_RST, 1'b0);
     "mb_rep_rst_verify":   test_mb_hit(MB_HIT_REP_RST, 1'b1);
     "mb_rep_rst_traffic":  test_mb_rep_rst_traffic();

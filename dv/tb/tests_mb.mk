@@ -15,10 +15,11 @@ MB_CASE_TESTS  := mb_clean_mbist mb_clean_mblb mb_clean_lbist mb_sa mb_tf mb_cf 
                   mb_mblb_soft mb_mblb_unrep
 MB_HIT_TESTS   := mb_abort_test mb_abort_verify mb_wdog_test mb_wdog_verify mb_rst_test mb_rst_verify \
                   mb_axi_rst_test mb_axi_rst_verify mb_trst_test mb_trst_verify mb_rep_rst_test \
-                  mb_rep_rst_verify mb_rep_rst_traffic mb_refuse_run mb_trst_insys_test mb_tlr_insys_verify
-MB_STIM_TESTS  := mb_stuck_fail mb_stuck_en mb_ce_watch mb_pwrup_slow mb_pwrup_silent mb_first_access \
-                  mb_mblb_repair mb_mfg_tap mb_first_axi mb_first_tap mb_first_write mb_rst_traffic \
-                  mb_axi_rst_traffic mb_trst_traffic $(MB_HIT_TESTS)
+                  mb_rep_rst_verify mb_rep_rst_traffic mb_refuse_run mb_trst_insys_test mb_tlr_insys_verify \
+                  mb_tlr_test mb_tlr_verify
+MB_STIM_TESTS  := mb_stuck_fail mb_stuck_en mb_stuck_fail_high mb_stuck_en_high mb_ce_watch mb_pwrup_slow \
+                  mb_pwrup_silent mb_first_access mb_mblb_repair mb_mfg_tap mb_first_axi mb_first_tap \
+                  mb_first_write mb_rst_traffic mb_axi_rst_traffic mb_trst_traffic $(MB_HIT_TESTS)
 MB_IF_TESTS    := mb_ce_slice mb_refuse_if
 
 TB_TESTS += $(MB_CASE_TESTS) $(MB_STIM_TESTS) $(MB_IF_TESTS)
@@ -30,6 +31,8 @@ $(foreach t,$(MB_CASE_TESTS),$(eval TB_CASES_$(t) := $(t)))
 $(foreach t,$(MB_HIT_TESTS),$(eval TB_CASES_$(t) := mb_fuse_soft))
 TB_CASES_mb_stuck_fail      := mb_clean_mbist
 TB_CASES_mb_stuck_en        := mb_clean_mbist
+TB_CASES_mb_stuck_fail_high := mb_clean_mbist
+TB_CASES_mb_stuck_en_high   := mb_clean_mbist
 TB_CASES_mb_ce_watch        := mb_clean_mblb
 TB_CASES_mb_pwrup_slow      := mb_pwrup
 TB_CASES_mb_pwrup_silent    := mb_pwrup
