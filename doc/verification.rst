@@ -510,6 +510,10 @@ mb_rowfast_groups,          row-fast order with four groups, every background,
 mb_groups3                  a pause and down elements; three groups
 mb_too_long, mb_no_write    runs refused at the descriptor check, no token
                             request
+mb_wdog_bound               RUN_WDOG written equal to the run length R, then
+                            to R - 1: the first run matches the model, the
+                            second is refused with TOO_LONG and no token
+                            request
 mb_abort_*, mb_wdog_*       abort and run watchdog in the test and the verify
                             pass
 mb_rst_*, mb_axi_rst_*,     each reset alone in each pass; TCK resets in a

@@ -727,6 +727,45 @@ task automatic test_mb_hit(input int unsigned kind, input bit verify);
   if (kind == MB_HIT_WDOG) u_apb.write_ok(REG_RUN_WDOG, 32'd9_500_000);
 endtask
 
+// RUN_WDOG at the run length R and one below it. The first run goes ahead
+// and matches the model, the second is refused at the descriptor check.
+// The accepted run comes first, because the specification does not say
+// when TOO_LONG clears.
+task automatic test_mb_wdog_bound();
+  longint unsigned done_cycle;
+  longint unsigned start_cycle;
+  int unsigned     done_before;
+  int unsigned     pwr_before;
+  int unsigned     clears_before;
+  logic [31:0]     value;
+  mb_load_case();
+  if (!mb_result["PHASE"][0] || !mb_result.exists("RUN_LEN")) begin
+    $fatal(1, "test %s needs a case with an MBIST phase", test_name);
+  end
+
+  // RUN_WDOG equal to R
+  u_apb.write_ok(REG_RUN_WDOG, mb_result["RUN_LEN"][31:0]);
+  mb_run_case(done_cycle);
+  mb_check_case();
+
+  // RUN_WDOG one below R
+  u_apb.write_ok(REG_RUN_WDOG, mb_result["RUN_LEN"][31:0] - 32'd1);
+  done_before   = done_rises;
+  pwr_before    = pwr_req_rises;
+  clears_before = mb_clears;
+  stim_case     = -1;
+  start_run(SOURCE_APB, start_cycle);
+  wait_verdict(done_before, done_cycle);
+  mb_expect_verdict("run length one above RUN_WDOG", 1'b0, REASON_DESC_INVALID);
+  expect_eq("power requests of the refused run", 64'(pwr_req_rises - pwr_before), 64'(0));
+  expect_eq("clear strobes of the refused run", 64'(mb_clears - clears_before), 64'(0));
+  u_apb.read_ok(REG_MB_RUN_LEN, value);
+  expect_eq("MB_RUN_LEN of the refused run", 64'(value), mb_result["RUN_LEN"]);
+  mb_expect_status_bit("run length one above RUN_WDOG", MB_ST_TOO_LONG, 1'b1);
+  $display("RESULT: R = %0d accepted at RUN_WDOG = R, refused at R - 1", mb_result["RUN_LEN"]);
+  u_apb.write_ok(REG_RUN_WDOG, 32'd9_500_000);
+endtask
+
 // i_rep_rst_n while the partition runs after a passing run
 task automatic test_mb_rep_rst_traffic();
   longint unsigned done_cycle;
@@ -1532,6 +1571,7 @@ task automatic run_tests_mb(input string name, output bit handled);
     "mb_rep_rst_test":     test_mb_hit(MB_HIT_REP_RST, 1'b0);
     "mb_rep_rst_verify":   test_mb_hit(MB_HIT_REP_RST, 1'b1);
     "mb_rep_rst_traffic":  test_mb_rep_rst_traffic();
+    "mb_wdog_bound":       test_mb_wdog_bound();
     "mb_rst_traffic":      test_mb_reset_traffic(MB_TRAFFIC_RST);
     "mb_axi_rst_traffic":  test_mb_reset_traffic(MB_TRAFFIC_AXI_RST);
     "mb_trst_traffic":     test_mb_reset_traffic(MB_TRAFFIC_TRST);

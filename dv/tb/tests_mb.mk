@@ -19,7 +19,8 @@ MB_HIT_TESTS   := mb_abort_test mb_abort_verify mb_wdog_test mb_wdog_verify mb_r
                   mb_tlr_test mb_tlr_verify
 MB_STIM_TESTS  := mb_stuck_fail mb_stuck_en mb_stuck_fail_high mb_stuck_en_high mb_ce_watch mb_pwrup_slow \
                   mb_pwrup_silent mb_first_access mb_mblb_repair mb_mfg_tap mb_first_axi mb_first_tap \
-                  mb_first_write mb_rst_traffic mb_axi_rst_traffic mb_trst_traffic $(MB_HIT_TESTS)
+                  mb_first_write mb_rst_traffic mb_axi_rst_traffic mb_trst_traffic mb_wdog_bound \
+                  $(MB_HIT_TESTS)
 MB_IF_TESTS    := mb_ce_slice mb_refuse_if
 
 TB_TESTS += $(MB_CASE_TESTS) $(MB_STIM_TESTS) $(MB_IF_TESTS)
@@ -45,6 +46,7 @@ TB_CASES_mb_first_write     := mb_clean_mbist
 TB_CASES_mb_rst_traffic     := mb_fuse_soft
 TB_CASES_mb_axi_rst_traffic := mb_fuse_soft
 TB_CASES_mb_trst_traffic    := mb_fuse_soft
+TB_CASES_mb_wdog_bound      := mb_clean_mbist
 
 # Every test reads the MBIST files of its case
 $(foreach t,$(MB_CASE_TESTS) $(MB_STIM_TESTS), \
