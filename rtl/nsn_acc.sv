@@ -91,6 +91,7 @@ module nsn_acc
     input  mb_cfg_t                      i_mb_desc_cfg,
     output mb_cfg_t                      o_mb_cfg,
     output logic                         o_rep_load_cmd,
+    output logic                         o_rep_load_tap,
     output logic                         o_rep_read_cmd,
     output logic                         o_win_we,
     output logic        [   MEM_IDX_W:0] o_win_word,
@@ -427,6 +428,9 @@ module nsn_acc
   // A start or load command in flight counts as busy until the key-on
   // manager reports it
   assign run_busy = i_busy || reg_start_r || tap_start_r || mb_load_pending;
+
+  // A load command is a run of its own source
+  assign o_rep_load_tap = o_rep_load_cmd && !mb_load_apb;
 
   // An in-system run is any run the TAP did not start
   assign tap_run = i_busy && (i_source == SRC_TAP);

@@ -96,6 +96,7 @@ module nsn_kon
     input mb_cfg_t i_mb_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic i_rep_load_cmd,  // pulse
+    input logic i_rep_load_tap,  // with i_rep_load_cmd
     input logic i_rep_read_cmd,  // pulse
     output logic o_len_start,
     input logic i_len_done,
@@ -1049,6 +1050,8 @@ module nsn_kon
       refused_r     <= start_refused;
       if (start_accept) begin
         source_r <= start_src;
+      end else if (cmd_accept) begin
+        source_r <= i_rep_load_tap ? SRC_TAP : SRC_APB;
       end
       if (run_accept) begin
         busy_r         <= 1'b1;

@@ -395,6 +395,7 @@ module nsn_top
   logic                         mb_desc_we;
   logic                         tap_cfg_src;
   logic                         rep_load_cmd;
+  logic                         rep_load_tap;
   logic                         rep_read_cmd;
   logic                         win_we;
   logic       [  MEM_IDX_W:0]   win_word;
@@ -523,6 +524,7 @@ module nsn_top
       .i_mb_desc_we    (mb_desc_we),
       .i_mb_desc_cfg   (mb_desc_cfg),
       .o_rep_load_cmd  (rep_load_cmd),
+      .o_rep_load_tap  (rep_load_tap),
       .o_rep_read_cmd  (rep_read_cmd),
       .o_win_we        (win_we),
       .o_win_word      (win_word),
@@ -625,6 +627,7 @@ module nsn_top
       .o_if_toggle       (o_if_toggle),
       .i_mb_cfg          (mb_cfg),
       .i_rep_load_cmd    (rep_load_cmd),
+      .i_rep_load_tap    (rep_load_tap),
       .i_rep_read_cmd    (rep_read_cmd),
       .i_tap_cfg_src     (tap_cfg_src),
       .o_len_start       (len_start),

@@ -52,6 +52,7 @@ module kon_bound
     // memory BIST and repair
     input mb_cfg_t           mb_cfg,
     input logic              rep_load_cmd,
+    input logic              rep_load_tap,
     input logic              rep_read_cmd,
     input logic              len_done,
     input logic              len_refused,
@@ -184,6 +185,7 @@ module kon_bound
       .o_if_toggle       (),
       .i_mb_cfg          (mb_cfg),
       .i_rep_load_cmd    (rep_load_cmd),
+      .i_rep_load_tap    (rep_load_tap),
       .i_rep_read_cmd    (rep_read_cmd),
       .o_len_start       (),
       .i_len_done        (len_done),

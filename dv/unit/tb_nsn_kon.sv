@@ -236,6 +236,7 @@ module tb_nsn_kon;
       .i_tap_cfg_src     (1'b0),
       .i_mb_cfg          ('0),
       .i_rep_load_cmd    (1'b0),
+      .i_rep_load_tap    (1'b0),
       .i_rep_read_cmd    (1'b0),
       .o_len_start       (),
       .i_len_done        (1'b0),

@@ -251,6 +251,7 @@ module tb_nsn_kon_mb;
       .o_if_toggle       (if_toggle),
       .i_mb_cfg          (mb_cfg),
       .i_rep_load_cmd    (rep_load_cmd),
+      .i_rep_load_tap    (1'b0),
       .i_rep_read_cmd    (rep_read_cmd),
       .o_len_start       (len_start),
       .i_len_done        (len_done),

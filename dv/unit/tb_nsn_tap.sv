@@ -164,6 +164,7 @@ module tb_nsn_tap;
       .i_mb_desc_cfg   ('0),
       .o_mb_cfg        (),
       .o_rep_load_cmd  (rep_load_cmd),
+      .o_rep_load_tap  (),
       .o_rep_read_cmd  (rep_read_cmd),
       .o_win_we        (win_we),
       .o_win_word      (win_word),
