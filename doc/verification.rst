@@ -76,6 +76,9 @@ tb_nsn_bira     400 random passes at every spare count, against a model of
 tb_nsn_kon_mb   the key-on manager's run contents, length refusal, MBIST
                 phase with aborts and watchdogs, every repair load case,
                 kept starts, load command and readout, lost repair
+tb_nsn_params   START_WDOG and RUN_WDOG reset values of ``nsn_top`` against
+                the register header, the start-watchdog ratio rule and
+                RELEASE_CYC of at least 64
 =============== =============================================================
 
 3 Top-Level Tests
