@@ -88,10 +88,12 @@ The top-level tests run with ``make -f dv/tb/tb.mk tb-run TEST=<name>`` in
 Verilator, or with ``TB_SIM=team`` in the four-state simulator. ``make
 test`` runs every test in Verilator with assertions on, from reset and once
 more from a random two-state start on a fixed seed (``TB_SEED``, default
-1). The tests of section 3.1 run in the four-state simulator as well, in
-the same two ways. The run-time tests (runtime and mb_runtime) run in ``make
-runtime`` and the four-state X-source test (``tap_xrun``) in ``make xrun``,
-both in the four-state simulator only. The tests are listed below.
+1). The tests of section 3.1 run in the four-state simulator as well, from
+an unknown state and, as that section lists, from a random start. The
+run-time tests (runtime and mb_runtime) are not in these suites and run in
+``make runtime``, by default in the four-state simulator. The X-source
+tests tap_xrun and mb_xrun run in the four-state simulator only, and
+tap_xrun also alone in ``make xrun``. The tests are listed below.
 
 ======================= =====================================================
 Test                    Checks
@@ -226,6 +228,12 @@ if_hold_busy            hold time with the workload's bursts outstanding at
                         every grant at N = 4, S = 2 and two intervals a
                         slice, over one session, state and memory
                         against the reference copy after every slice
+if_session              a passing key-on run, then two in-field sessions
+                        with the workload and AXI4 traffic running: every
+                        slice's stimulus, checkpoint and registers against
+                        the model, the partition's state and memory against
+                        the clock-stalled reference copy after every slice,
+                        no partition reset, then a disable
 ======================= =====================================================
 
 Every in-field test first runs a passing key-on run of its case, after an
