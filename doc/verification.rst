@@ -438,9 +438,10 @@ reset or a gated clock pulse cut short by the order of events. The
 four-state simulator therefore reruns only the tests whose purpose is one
 of these, and at least one test of every feature area, so that every unit
 runs with four states at least once. The team suite starts with every
-flop of the block unknown (``TB_TEAM_TESTS`` in ``dv/tb/tb.mk``), and the
-team-rand suite from a random two-state state of ``nsn_top``
-(``TB_TEAM_RAND_TESTS``). Every other test runs in Verilator only, from
+flop of the block unknown (``TB_TEAM_TESTS``), and the team-rand suite
+from a random two-state state of ``nsn_top`` (``TB_TEAM_RAND_TESTS``).
+Both lists are set in ``dv/tb/tb.mk``, and the feature make files
+(``dv/tb/tests_*.mk``) add their own tests to them. Every other test runs in Verilator only, from
 reset and from a random start, with the same checks. Its checks do not
 depend on the simulator, except that an X check cannot fail in Verilator.
 The X checks of section 2 of the testbench description (control outputs,
@@ -481,7 +482,8 @@ MBIST        mb_clean_mbist, mb_ce_watch,      The memories start unknown, and a
                                                memories never written, whose X must not reach
                                                the MISR. mb_refuse_run starts a run and the
                                                refusals around it from a random state.
-============ ================================= ========================================
+============ ================================= ===============================================
+
 3.2 Memory BIST Tests
 ---------------------
 
@@ -555,6 +557,10 @@ mb_first_access,            the first access after each reset ends
 mb_first_axi, mb_first_tap,
 mb_first_write
 mb_xrun                     four-state run with memories never written
+rep_rst_first_ce            a functional request in the first cycle after
+                            o_rep_rst_n rises: the data written, the reload
+                            from OTP before the partition is released and the
+                            verdict REP_LOAD
 =========================== ===================================================
 
 4 Proofs
@@ -661,8 +667,7 @@ the access is the controller going on from Run-Test/Idle to
 Select-DR-Scan at the next edge. The repair reset ends when o_rep_rst_n
 rises, and the access is a functional request in the first cycle with
 o_rep_rst_n high, which the collar takes at its first edge out of reset.
-Test rep_rst_first_ce makes that request and checks the data written, the
-reload from OTP before the partition is released and the verdict REP_LOAD.
+Only rep_rst_first_ce (section 3.2) makes that request.
 
 The checker watches the pins wherever they show the event. The nets
 inside the block that it reads are listed below.
