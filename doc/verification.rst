@@ -638,8 +638,8 @@ cg_abort_phase        abort in the shift phase, pre_settle,    at the first cycl
                       cycle                                    pins against the record's pulses
 cg_reseed             reseed between checkpoints, reseed in    at each reseed
                       the window of a checkpoint
-cg_reason             reasons 0 to 9 (section 7), MBIST and    at each rise of o_done, and for
-                      REP_LOAD                                 REP_LOAD also as the reason takes
+cg_reason             reasons 0 to 9 (section 8.3 of the       at each rise of o_done, and for
+                      specification), MBIST and REP_LOAD       REP_LOAD also as the reason takes
                                                                it with o_busy low
 cg_start_source       i_pwr_good, i_sm_start, APB, TAP         at each accepted start
 cg_mask_code          code[15:14] of 0, 1, 2 and 3             at each mask swap of a run with
@@ -729,7 +729,10 @@ Covergroup            Bins                                     Sampled
 cg_mb_mem_status      memories 0 to 3; every status code       at each read of MB_MEM_STATUS0
 cg_mb_fault           stuck-at, transition, coupling, decoder  at the first clear strobe of a run,
                                                                each kind in the fault list
-cg_mb_element         march up, march down, pause              at each element seen on the bus
+cg_mb_element         march up, march down, pause              at each operation one address
+                                                               above (up) or below (down) the one
+                                                               before, and after 256 idle cycles
+                                                               with an enable high (pause)
 cg_mb_op              four backgrounds; column-fast, row-fast  at each bus operation
 cg_mb_pass            test pass, verify pass; 1 to 4 groups    at the first query of each pass
 cg_mb_run             LBIST, MBIST, MBIST then LBIST; repair   at o_done of each run with an
