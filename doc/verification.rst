@@ -327,7 +327,10 @@ arbiter, each with its own fixture CUT, OTP and APB models, on the
 keyon_n2 case. A full key-on run is too long for six runs in a row, so
 START_WDOG and RUN_WDOG are written over APB and the arbiter's GRANT_LIMIT
 is set with the ratio of the reset values to the run length: the model's
-5,311 sequencer cycles of keyon_n2 against 8,787,457 for the key-on run.
+5,311 sequencer cycles of keyon_n2 against its 8,787,457 sequencer cycles
+of the requirement's key-on run. That figure is the model's and not the
+measured start-to-verdict time, which section 4 of the README gives with
+its make target.
 The release time is taken at its floor of 64 cycles. Each block carries
 fixture memory 0 alone, the collared memory inside its CUT, so it is built
 with NUM_MEMS = 1 and MEM_AW = 6, and the three one-port memories of the
@@ -573,11 +576,14 @@ verdict bound from any reachable state, exclusive ownership and the grant
 bound of the token arbiter, response matching of the OTP port, the order
 of the stream FIFOs, the end-to-end stream order of the golden unit
 (bounded), the TAP access crossing across resets of either side, the
-analyzer's solution covering every failing cell and found whenever one
+save buffer's restore order and its CRC update against a bit-serial
+CRC-32, with the CRC equality of the two sides bounded, the analyzer's
+solution covering every failing cell and found whenever one
 exists (8 x 4, one spare of each kind), and the collar's functional port
 behaving as a fault-free memory over repaired cells (one-port and 1R1W).
 The key-on bound includes the MBIST phase, the repair loads and the load
-command.
+command, and a cover on the same harness reaches each slice outcome, an
+MBIST phase and a load command from reset.
 
 5 Measurements
 ==============
@@ -749,8 +755,8 @@ slice and are not seen at the pins, so the traffic and the access of the
 repair reset are those of memories 1 to 3. The other resets of these two
 groups are counted whatever the state of i_rep_rst_n.
 
-The synthesized netlist runs keyon_n2, if_slices_n2 and the reset check
-from X only (``make netlist-sim``). Every other test runs on the RTL.
+The synthesized netlist runs keyon_n2, if_slices_n2, mb_rep1 and the
+reset check from X only (``make netlist-sim``). Every other test runs on the RTL.
 Layout, hold timing and the equivalence of the routed netlists are checked
 by ``make pnr``, outside CI.
 
