@@ -114,34 +114,49 @@ runtime                 the requirement's key-on run, start to verdict
 mb_runtime              MBIST phase of the four fixture memories in two
                         groups with a verify pass over two of them: MB_CYCLES
                         and every bus slot against the model
-seq_window_*            exact capture windows per pulse mode, gap and settle
-seq_period_n*           pattern period against (L + 8) x N
-seq_abort_*             abort at every cycle of a capture window
+seq_window_a, _b, _c    exact capture windows per pulse mode, gap and settle
+seq_period_n2, _n4, _n8 pattern period against (L + 8) x N
+seq_abort_pin,          abort at every cycle of a capture window
+seq_abort_apb
 seq_reset_window        block reset inside a capture window
-seq_toggle_*            channel toggling and the group cap at each budget
+seq_toggle_50, _25, _12 channel toggling and the group cap at each budget
 seq_early_stop,         early stop, first failing interval
 seq_ckpt_fail
 seq_reseed_ckpt         reseed and checkpoint in one window
-seq_limit_*             shift lengths 1 and 1,024, one pattern, more
-                        checkpoints than buffer entries
+seq_limit_long,         shift lengths 1 and 1,024, one pattern, more
+seq_limit_ckpt,         checkpoints than buffer entries
+seq_limit_shift1
 seq_tp_schedule         test-point phases across a run
-fence_*                 AXI4 traffic through a run, resets of either domain
-                        mid-burst, drain abort, a port that never drains,
-                        clamped responses, token never granted, soft start,
-                        results cleared at every start
-tap_*                   IDCODE, BYPASS, register access, MISR readout,
-                        lockout, TAP-driven run, compression session, each
-                        reset in mid-access, APB and TAP in one cycle
+fence_keyon_traffic,    AXI4 traffic through a run, resets of either domain
+fence_rst_burst,        mid-burst, drain abort, a port that never drains,
+fence_axi_rst_idle,     clamped responses, token never granted, soft start,
+fence_axi_rst_run,      results cleared at every start
+fence_abort_drain,
+fence_never_drains,
+fence_resp_toggle,
+fence_token_never,
+fence_soft_start,
+fence_result_clear
+tap_idcode,             IDCODE, BYPASS, register access, MISR readout,
+tap_reg_access,         lockout, TAP-driven run, compression session, each
+tap_misr_read,          reset in mid-access, APB and TAP in one cycle
+tap_lockout,
+tap_ate_run,
+tap_comp_session,
+tap_rst_clk,
+tap_rst_trst,
+tap_rst_tlr,
+tap_apb_same
 lock_load_apb,          TAP lockout and refused writes during a load command
 lock_load_tap           of APB after a run of the TAP, and of the TAP after
                         a run of APB
-comp_*, mask_*          compression entry, solved cubes at the chain inputs,
-                        tester outputs with failing and X chains, mask codes,
-                        mask records at their patterns, double-bit error in a
-                        mask record
-comp_period_n*          compression pattern period against (L + 8) x N,
-                        window, strobe spacing and scan-enable rise against
-                        the model, with and without the mask code
+comp_cube, comp_apb,    compression entry, solved cubes at the chain inputs,
+comp_faults,            tester outputs with failing and X chains, mask codes,
+comp_masks, mask_swap,  mask records at their patterns, double-bit error in a
+mask_ded                mask record
+comp_period_n2, _n4,    compression pattern period against (L + 8) x N,
+_n8 and their _mask     window, strobe spacing and scan-enable rise against
+variants                the model, with and without the mask code
 comp_mask_i1, _i2       every mask-code kind at one and two initialization
                         advances, a stretched window at two
 comp_wait_n4            windows that wait for a slow OTP keep every ring step
@@ -444,8 +459,9 @@ runs with four states at least once. The team suite starts with every
 flop of the block unknown (``TB_TEAM_TESTS``), and the team-rand suite
 from a random two-state state of ``nsn_top`` (``TB_TEAM_RAND_TESTS``).
 Both lists are set in ``dv/tb/tb.mk``, and the feature make files
-(``dv/tb/tests_*.mk``) add their own tests to them. Every other test runs in Verilator only, from
-reset and from a random start, with the same checks. Its checks do not
+(``dv/tb/tests_*.mk``) add their own tests to them. Every other test runs
+in Verilator only, from reset and from a random start, with the same
+checks. Its checks do not
 depend on the simulator, except that an X check cannot fail in Verilator.
 The X checks of section 2 of the testbench description (control outputs,
 PREADY and the bus outputs known) are therefore made by the tests below
@@ -530,10 +546,17 @@ mb_wdog_bound               RUN_WDOG written equal to the run length R, then
                             to R - 1: the first run matches the model, the
                             second is refused with TOO_LONG and no token
                             request
-mb_abort_*, mb_wdog_*       abort and run watchdog in the test and the verify
-                            pass
-mb_rst_*, mb_axi_rst_*,     each reset alone in each pass; TCK resets in a
-mb_trst_*, mb_rep_rst_*,    TAP-owned and an in-system run
+mb_abort_test,              abort and run watchdog in the test and the verify
+mb_abort_verify,            pass
+mb_wdog_test,
+mb_wdog_verify
+mb_rst_test, mb_rst_verify, each reset alone in each pass; TCK resets in a
+mb_axi_rst_test,            TAP-owned and an in-system run
+mb_axi_rst_verify,
+mb_trst_test,
+mb_trst_verify,
+mb_rep_rst_test,
+mb_rep_rst_verify,
 mb_trst_insys_test,
 mb_tlr_insys_verify,
 mb_tlr_test, mb_tlr_verify
