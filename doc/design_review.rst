@@ -465,7 +465,8 @@ it.
        expected data, ignored by the analyzer. Every collar's fail bit
        must be high exactly in its own marker slot, else the run fails
        with reason MBIST and the collar's index.
-     - Top-level ``mb_stuck_fail``, ``mb_stuck_en``;
+     - Top-level ``mb_stuck_fail``, ``mb_stuck_en`` (stuck at 0),
+       ``mb_stuck_fail_high``, ``mb_stuck_en_high`` (stuck at 1);
        ``unit-tb_nsn_mbist`` (fail line stuck at 0 and 1, held one cycle
        too long).
 
@@ -517,5 +518,6 @@ as known issues in the README.
        the token release.
      - ``unit-tb_nsn_mbist`` (holds of 0, 1 and 65,535, and a watchdog
        one cycle short of R),
-       ``mb_too_long`` (MB_RUN_LEN against the formula with the hold),
-       ``make model-test``
+       top-level ``mb_too_long`` (MB_RUN_LEN against the formula with the
+       hold), ``mb_wdog_bound`` (a run at RUN_WDOG equal to R passes, one at
+       R - 1 is refused), ``make model-test``
