@@ -1053,12 +1053,11 @@ REG_ACCESS or ATE_CTRL            lockout (section 13.4)
 ------------
 
 An in-system run is a run not started by the TAP, from the fence request
-until the partition reset is released (``in_system`` of the key-on
-manager), and an APB start or REP_CTRL.LOAD accepted but not yet reported
-busy. A load command is a run of the side that wrote REP_CTRL.LOAD, so
-STATUS.SOURCE reads 2 after a load command of APB and 3 after one of the
-TAP, whatever the source of the run before it. While an in-system run holds
-the partition, REG_ACCESS and ATE_CTRL accesses
+until the partition reset is released, and an APB start or an APB write of
+REP_CTRL.LOAD accepted but not yet reported busy. A load command is a run
+of the side that wrote REP_CTRL.LOAD, so STATUS.SOURCE reads 2 after a load
+command of APB and 3 after one of the TAP, whatever the source of the run
+before it. While an in-system run holds the partition, REG_ACCESS and ATE_CTRL accesses
 complete with ERROR and LOCKOUT set and do nothing. Each refused access
 sets IRQ_STATUS.LOCKOUT, which raises the interrupt when enabled.
 STATUS.LOCKOUT reads the same bit, so it stays set until IRQ_STATUS.LOCKOUT
