@@ -83,6 +83,8 @@ module tb_kon_bound_sva;
   logic              rep_load_cmd;
   logic              cmd_main;
   logic              cmd_noise = 1'b0;
+  logic              load_tap = 1'b0;
+  start_src_e        source;
   logic              pass_rail;
   logic              rep_read_cmd;
   logic              len_start;
@@ -159,7 +161,7 @@ module tb_kon_bound_sva;
       .o_busy          (busy),
       .o_reason        (),
       .o_state         (),
-      .o_source        (),
+      .o_source        (source),
       .o_run_start     (run_start),
       .o_start_refused (),
       .i_if_cfg          (if_cfg_in),
@@ -184,7 +186,7 @@ module tb_kon_bound_sva;
       .o_if_toggle       (if_toggle),
       .i_mb_cfg          (mb_cfg),
       .i_rep_load_cmd    (rep_load_cmd),
-      .i_rep_load_tap    (cmd_noise),
+      .i_rep_load_tap    (load_tap),
       .i_rep_read_cmd    (rep_read_cmd),
       .o_len_start       (len_start),
       .i_len_done        (len_done),
@@ -471,14 +473,19 @@ module tb_kon_bound_sva;
   int unsigned cmd_with_start = 0;
   int unsigned cmd_after_read = 0;
   int unsigned cmd_errors = 0;
+  int unsigned cmd_side_apb = 0;
+  int unsigned cmd_side_tap = 0;
   int unsigned read_end_age = 1000;
   logic        cmd_refused_q = 1'b0;
+  logic        cmd_alone_q = 1'b0;
+  logic        cmd_tap_q = 1'b0;
 
   assign rep_load_cmd = cmd_main || cmd_noise;
 
   // Loads outside a run are short and rare, so they draw more commands
   always @(negedge clk) begin
     cmd_noise <= rst_n && ((chance(cmd_rate) && chance(10)) || (u_kon.load_out && chance(5)));
+    load_tap  <= chance(50);
   end
 
   always_ff @(posedge clk) begin
@@ -489,12 +496,27 @@ module tb_kon_bound_sva;
     end
 
     cmd_refused_q <= rst_n && rep_load_cmd && (busy || if_active || if_cfg_in.enable);
+    cmd_alone_q   <= rst_n && rep_load_cmd && !u_kon.start_accept;
+    cmd_tap_q     <= load_tap;
     if (rst_n && cmd_refused_q && u_kon.run_start_r) begin
       $error("FAIL: load command taken while busy or in-field testing was on");
       cmd_errors <= cmd_errors + 1;
     end else if (rst_n && done && !done_q && u_kon.cmd_r && pass_rail) begin
       $error("FAIL: load command ended with the pass rail");
       cmd_errors <= cmd_errors + 1;
+    end
+
+    // a taken load command reads the side that wrote it
+    if (rst_n && cmd_alone_q && u_kon.run_start_r) begin
+      if (source != (cmd_tap_q ? SRC_TAP : SRC_APB)) begin
+        $error("FAIL: load command of the %s taken with source %0d", cmd_tap_q ? "TAP" : "APB",
+               source);
+        cmd_errors <= cmd_errors + 1;
+      end else if (cmd_tap_q) begin
+        cmd_side_tap <= cmd_side_tap + 1;
+      end else begin
+        cmd_side_apb <= cmd_side_apb + 1;
+      end
     end
 
     if (rst_n && rep_load_cmd) begin
@@ -863,6 +885,8 @@ module tb_kon_bound_sva;
              cmd_taken, cmd_in_run, cmd_in_session, cmd_in_chain);
     $display("  %0d in a load outside a run, %0d with a start or abort, %0d taken after a readout",
              cmd_in_load, cmd_with_start, cmd_after_read);
+    $display("  %0d taken from APB and %0d from the TAP with their source checked",
+             cmd_side_apb, cmd_side_tap);
     if (cmd_errors != 0) begin
       $error("FAIL: %0d load command errors", cmd_errors);
     end else if (verdicts < RUNS * 9 / 10 || if_runs != IF_RUNS) begin
@@ -872,6 +896,8 @@ module tb_kon_bound_sva;
     end else if (cmd_in_run < 20 || cmd_in_session < 20 || cmd_in_chain == 0 || cmd_in_load == 0
                  || cmd_with_start == 0 || cmd_after_read == 0) begin
       $error("FAIL: load commands missed a run, a session, a chain hold, a load or a readout end");
+    end else if (cmd_side_apb < 5 || cmd_side_tap < 5) begin
+      $error("FAIL: too few load commands of either side with their source checked");
     end else if (if_decisions < 100 || if_forced == 0 || if_graced == 0) begin
       $error("FAIL: too few slice decisions, forced ends or abort grace ends");
     end else begin
