@@ -916,7 +916,8 @@ Requests                            Outcome
 CTRL.START and CTRL.ABORT together  abort wins, no run starts
 APB start and i_sm_start same cycle APB start is taken, the other is ignored
 Start event during a run            ignored (APB: PSLVERR)
-Abort with no run                   ignored
+Abort with no run                   ignored, unless a start is kept
+                                    (section 15.12)
 Descriptor load and CFG write       CFG write refused, run is busy
 MBIST descriptor and MB_CFG write   MB_CFG write refused, run is busy
 APB and TAP write one register      both are performed, APB first, so the
@@ -1926,7 +1927,9 @@ configuration writes and commands are refused then. o_busy shows runs
 alone, so it is never high together with o_done, and a readout after a
 run leaves o_done and the rails as they are. A start event of
 i_sm_start, i_pwr_good or the TAP that arrives while STATUS.BUSY is set
-for a load or readout is kept and taken when the chain is free.
+for a load or readout is kept and taken when the chain is free. CTRL.ABORT
+or a rise of i_sm_abort while a start is kept cancels that start, so no
+run follows and no verdict is given.
 
 Two verdict reasons are added to section 8.3: 14 MBIST (a memory with
 status 4 or 5, or a marked-read check failed) and 15 REP_LOAD (the repair
