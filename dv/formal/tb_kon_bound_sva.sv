@@ -12,6 +12,8 @@ module tb_kon_bound_sva;
   localparam int unsigned IF_RUNS = 240;
   localparam int unsigned IF_RUN_CYCLES = 3_000;
   localparam int unsigned IF_END_TIMEOUT = 8_000;
+  localparam int unsigned KEPT_LIMIT = 2_000;
+  localparam int unsigned SYNC_DEPTH = 2;
 
   // slice manager states
   localparam logic [3:0] IF_RUN = 4'd7;
@@ -50,6 +52,7 @@ module tb_kon_bound_sva;
   logic              busy;
   logic              part_awvalid;
   logic              seq_abort;
+  logic              run_active;
 
   // in-field
   if_cfg_t           if_cfg;
@@ -133,7 +136,7 @@ module tb_kon_bound_sva;
       .i_tap_abort     (tap_abort),
       .o_fetch_start   (),
       .o_reg_run       (),
-      .o_run_active    (),
+      .o_run_active    (run_active),
       .i_desc_done     (desc_done),
       .i_desc_err      (desc_err),
       .i_desc_ded      (desc_ded),
@@ -297,6 +300,7 @@ module tb_kon_bound_sva;
   int unsigned load_rate;
   int unsigned lost_rate;
   int unsigned cmd_rate;
+  int unsigned kept_abort_rate;
   int unsigned mb_phases = 0;
   int unsigned run_loads = 0;
   int unsigned out_quits = 0;
@@ -313,6 +317,7 @@ module tb_kon_bound_sva;
   logic        seq_running_r;
   int unsigned cycles = 0;
   int unsigned verdicts = 0;
+  int unsigned cancelled_runs = 0;
   int unsigned if_runs = 0;
   int unsigned if_slices = 0;
   int unsigned if_holds = 0;
@@ -544,6 +549,95 @@ module tb_kon_bound_sva;
     end
   end
 
+  // ==========================================================================
+  // Kept starts
+  // ==========================================================================
+  // A start event outside a run that is neither taken nor met by an abort
+  // is kept while the chain is busy, and must run once it is free. A kept
+  // start may meet o_busy low for one cycle only, the cycle in which it is
+  // taken or a load is entered. An abort cancels a kept start, which must
+  // then never run. The pin edges count only once the unit's input
+  // blanking after reset has passed.
+  int unsigned live_age = 0;
+  logic        sm_start_q = 1'b1;
+  logic        sm_abort_q = 1'b1;
+  logic        start_event;
+  logic        abort_event;
+  logic        request;
+  logic        start_open_q = 1'b0;
+  logic        request_q = 1'b0;
+  logic        kept_r = 1'b0;
+  logic        kept;
+  logic        cancelled_r = 1'b0;
+  int unsigned kept_age = 0;
+  int unsigned kept_free = 0;
+  int unsigned key_starts = 0;
+  int unsigned kept_starts = 0;
+  int unsigned kept_ran = 0;
+  int unsigned kept_cancels = 0;
+  int unsigned kept_errors = 0;
+
+  assign start_event = rst_n && (tap_start || (sm_start && !sm_start_q && live_age > SYNC_DEPTH));
+  assign abort_event = rst_n && (reg_abort || tap_abort
+                                 || (sm_abort && !sm_abort_q && live_age > SYNC_DEPTH));
+  assign request     = reg_start || start_event || rep_load_cmd;
+
+  // the event of the last cycle is kept unless the unit took it
+  assign kept = (kept_r || start_open_q) && !u_kon.run_start_r;
+
+  always_ff @(posedge clk) begin
+    sm_start_q <= sm_start;
+    sm_abort_q <= sm_abort;
+    live_age   <= !rst_n ? 0 : (live_age < 100) ? live_age + 1 : live_age;
+    request_q  <= request;
+    if (rst_n && u_kon.run_start_r) begin
+      key_starts <= key_starts + 1;
+    end
+
+    if (!rst_n || if_cfg_in.enable || if_active) begin
+      start_open_q <= 1'b0;
+      kept_r       <= 1'b0;
+      cancelled_r  <= 1'b0;
+      kept_age     <= 0;
+      kept_free    <= 0;
+    end else begin
+      start_open_q <= start_event && !abort_event && !run_active;
+      kept_r       <= kept && !abort_event;
+      kept_age     <= kept ? kept_age + 1 : 0;
+      kept_free    <= (kept && !busy) ? kept_free + 1 : 0;
+
+      if (kept && !kept_r) begin
+        kept_starts <= kept_starts + 1;
+      end
+      if (kept_r && u_kon.run_start_r) begin
+        kept_ran <= kept_ran + 1;
+      end
+      if (kept && abort_event) begin
+        kept_cancels <= kept_cancels + 1;
+      end
+
+      if (kept && kept_age == KEPT_LIMIT) begin
+        $error("FAIL: kept start not taken within %0d cycles", KEPT_LIMIT);
+        kept_errors <= kept_errors + 1;
+      end
+      if (kept && !busy && kept_free == 1) begin
+        $error("FAIL: kept start not taken with the chain free");
+        kept_errors <= kept_errors + 1;
+      end
+
+      // After a cancel only a new request may start a run
+      if (cancelled_r && u_kon.run_start_r && !request_q) begin
+        $error("FAIL: a run started from a kept start that an abort had cancelled");
+        kept_errors <= kept_errors + 1;
+      end
+      if (kept && abort_event) begin
+        cancelled_r <= 1'b1;
+      end else if (request) begin
+        cancelled_r <= 1'b0;
+      end
+    end
+  end
+
   // In-field sequencer: the save starts at random unless an abort is seen
   // in the same cycle, then the slice ends at random, or never. A deaf
   // sequencer never answers an abort.
@@ -612,7 +706,7 @@ module tb_kon_bound_sva;
       final_done     <= chance(3);
       final_pass     <= chance(80);
       ckpt_fail      <= chance(1);
-      reg_abort      <= chance(abort_rate);
+      reg_abort      <= chance(abort_rate) || (kept_r && chance(kept_abort_rate));
       tap_abort      <= chance(abort_rate) && chance(20);
       sm_abort       <= chance(abort_rate) ? !sm_abort : sm_abort;
       crc_equal      <= !(chance(1) && chance(20));
@@ -654,6 +748,7 @@ module tb_kon_bound_sva;
     load_rate     = ($urandom_range(0, 4) == 0) ? 0 : $urandom_range(1, 30);
     lost_rate     = ($urandom_range(0, 2) == 0) ? $urandom_range(1, 10) : 0;
     cmd_rate      = ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, 6);
+    kept_abort_rate = ($urandom_range(0, 1) == 0) ? 0 : $urandom_range(2, 10);
     mb_cfg         = '0;
     mb_cfg.content = mb_content_e'($urandom_range(0, 2));
     mb_cfg.rep_src = rep_src_e'($urandom_range(0, 3));
@@ -665,6 +760,8 @@ module tb_kon_bound_sva;
     int unsigned cmd_mode;
     int unsigned kind;
     int unsigned cmd_at;
+    int unsigned starts_before;
+    int unsigned cancels_before;
 
     rst_n        = 1'b0;
     axi_rst_n    = 1'b0;
@@ -712,8 +809,10 @@ module tb_kon_bound_sva;
 
       // A readout now and then, which a start waits for. A load command
       // after it comes inside the chain hold, just after its end or later.
-      kind     = $urandom_range(0, 3);
-      cmd_mode = 0;
+      starts_before  = key_starts;
+      cancels_before = kept_cancels;
+      kind           = $urandom_range(0, 3);
+      cmd_mode       = 0;
       if ($urandom_range(0, 7) == 0) begin
         rep_read_cmd = 1'b1;
         step(1);
@@ -769,6 +868,10 @@ module tb_kon_bound_sva;
       while (!done && waited < RUN_TIMEOUT) begin
         step(1);
         waited++;
+        if (kept_cancels != cancels_before && key_starts == starts_before && !kept_r) begin
+          cancelled_runs++;
+          break;
+        end
         if (waited == 5 && !reg_cfg_src) begin
           cfg.part_rst_cycles = 16'($urandom_range(0, 8));
         end
@@ -802,6 +905,12 @@ module tb_kon_bound_sva;
         axi_rst_n = 1'b1;
       end
       step($urandom_range(2, 20));
+    end
+
+    waited = 0;
+    while (kept_r && waited <= KEPT_LIMIT) begin
+      step(1);
+      waited++;
     end
 
     // In-field sessions in random environments, each ended by software at
@@ -887,8 +996,14 @@ module tb_kon_bound_sva;
              cmd_in_load, cmd_with_start, cmd_after_read);
     $display("  %0d taken from APB and %0d from the TAP with their source checked",
              cmd_side_apb, cmd_side_tap);
+    $display("kept starts %0d, run %0d, cancelled by an abort %0d, run loops ended by a cancel %0d",
+             kept_starts, kept_ran, kept_cancels, cancelled_runs);
     if (cmd_errors != 0) begin
       $error("FAIL: %0d load command errors", cmd_errors);
+    end else if (kept_errors != 0) begin
+      $error("FAIL: %0d kept start errors", kept_errors);
+    end else if (kept_ran == 0 || kept_cancels == 0) begin
+      $error("FAIL: no kept start run or no kept start cancelled");
     end else if (verdicts < RUNS * 9 / 10 || if_runs != IF_RUNS) begin
       $error("FAIL: too few verdicts");
     end else if (mb_phases < 20 || run_loads < 5 || out_quits == 0 || cmd_verdicts < 10) begin
