@@ -1926,8 +1926,9 @@ load outside a run or a readout holds the chain, so that starts,
 configuration writes and commands are refused then. o_busy shows runs
 alone, so it is never high together with o_done, and a readout after a
 run leaves o_done and the rails as they are. A start event of
-i_sm_start, i_pwr_good or the TAP that arrives while STATUS.BUSY is set
-for a load or readout is kept and taken when the chain is free. CTRL.ABORT
+i_sm_start or i_pwr_good that arrives while STATUS.BUSY is set for a load
+or readout is kept and taken when the chain is free. A CTRL.START or an
+ATE_CTRL start is refused then, as during a run. CTRL.ABORT
 or a rise of i_sm_abort while a start is kept cancels that start, so no
 run follows and no verdict is given.
 
