@@ -14,10 +14,10 @@ endif
 FORMAL_DIR        := $(ROOT)/dv/formal
 FORMAL_OUT        ?= $(ROOT)/build/formal
 # Longest first, so that parallel runs end together
-FORMAL_PROOFS     ?= gld_order_bmc gld_order_reach sav_crc fence occ_pulses prpg_matrix \
-                     bira_repair mcol_1r1w mcol_func \
-                     misr_matrix kon_bound kon_slice pwr_arb pwr_arb_edge gld_port fifo_order \
-                     acc_cdc acc_cdc_done sav_order sav_crc32
+FORMAL_PROOFS     ?= gld_order_rep sav_crc gld_order_reach gld_order_bmc fence mcol_func \
+                     mcol_1r1w bira_repair fifo_order sav_order gld_port kon_slice occ_pulses \
+                     acc_cdc pwr_arb acc_cdc_done kon_bound sav_crc32 prpg_matrix pwr_arb_edge \
+                     misr_matrix
 FORMAL_SVA_TBS    ?= occ_pulses prpg_matrix misr_matrix fence kon_bound pwr_arb gld_order acc_cdc \
                      bira_repair mcol_func \
                      acc_cdc_done sav_order sav_crc

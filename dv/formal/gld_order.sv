@@ -16,7 +16,8 @@ module gld_order
     parameter bit                    START_NOW = 1'b0,
     parameter int unsigned           GNT_WAIT = 0,
     parameter int unsigned           RSP_WAIT = 0,
-    parameter bit                    FIXED_WAIT = 1'b0
+    parameter bit                    FIXED_WAIT = 1'b0,
+    parameter bit                    REPAIR = 1'b1
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -27,7 +28,9 @@ module gld_order
     input logic                  run_active,
     input logic                  seed_ready,
     input logic                  golden_ready,
-    input logic                  mask_ready
+    input logic                  mask_ready,
+    input logic                  rep_fetch,
+    input logic                  rep_cancel
 );
 
   localparam int unsigned CNT_W = 4;
@@ -136,6 +139,8 @@ module gld_order
       .i_cfg          (cfg),
       .o_cfg_we       (),
       .o_cfg          (),
+      .o_mb_cfg_we    (),
+      .o_mb_cfg       (),
       .i_reg_seed     ('0),
       .i_reg_golden   ('0),
       .i_reg_golden_en(1'b0),
@@ -148,6 +153,13 @@ module gld_order
       .o_mask_valid   (mask_valid),
       .o_mask         (mask),
       .i_mask_ready   (mask_ready),
+      .i_rep_fetch    (rep_fetch),
+      .i_rep_fetch_cancel(rep_cancel),
+      .o_rep_rec_valid(),
+      .o_rep_rec_idx  (),
+      .o_rep_rec_data (),
+      .o_rep_rec_ded  (),
+      .o_rep_fetch_done(),
       .o_sec_count    (),
       .o_sec_addr_vld (),
       .o_sec_addr     (),
@@ -407,6 +419,11 @@ module gld_order
     if (ONE_RUN && !init_r) begin
       assume (rst_n && run_active);
       assume (!fetch_start || !started_r);
+    end
+
+    // repair fetches start and cancel at any time, or with REPAIR low never
+    if (!REPAIR) begin
+      assume (!rep_fetch && !rep_cancel);
     end
 
     // with START_NOW the fetch starts in the cycle after the reset
