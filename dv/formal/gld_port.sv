@@ -10,9 +10,11 @@ module gld_port
     input logic                  clk,
     input logic                  rst_n,
     input logic                  kill,
+    input logic                  kill_alt,
     input logic                  word_avail,
     input logic [OTP_ADDR_W-1:0] word_addr,
     input logic [     TAG_W-1:0] word_tag,
+    input logic                  word_alt,
     input logic                  otp_gnt,
     input logic                  otp_rvalid,
     input logic [OTP_ADDR_W-1:0] otp_raddr,
@@ -40,9 +42,11 @@ module gld_port
       .i_clk       (clk),
       .i_rst_n     (rst_n),
       .i_kill      (kill),
+      .i_kill_alt  (kill_alt),
       .i_word_avail(word_avail),
       .i_word_addr (word_addr),
       .i_word_tag  (word_tag),
+      .i_word_alt  (word_alt),
       .o_issue     (issue),
       .o_otp_req   (otp_req),
       .o_otp_addr  (otp_addr),
@@ -60,37 +64,86 @@ module gld_port
   // Reference
   // ==========================================================================
   // Issues are numbered modulo 8, far more than the three that can be open.
-  // next_use is the oldest issue not yet used and not retired by a flush.
+  // Each kill retires the open reads of its own class. base is the oldest
+  // issue not yet used or retired, and next_use the oldest open one from
+  // there, which the next response must belong to.
   logic                  init_r = 1'b1;
   index_t                track_q;
   index_t                issue_count_r;
-  index_t                next_use_r;
+  index_t                base_r;
+  logic [7:0]            alt_r;
+  logic [7:0]            done_r;
   logic                  track_open_r;
+  logic                  track_alt_r;
   logic [OTP_ADDR_W-1:0] track_addr_r;
   logic [     TAG_W-1:0] track_tag_r;
+  index_t                open_span;
+  index_t                next_use;
+  logic                  any_open;
+  logic [7:0]            done_nxt;
+  index_t                base_nxt;
+  logic                  base_found;
+  index_t                index;
+
+  assign open_span = issue_count_r - base_r;
+
+  always_comb begin
+    next_use = issue_count_r;
+    any_open = 1'b0;
+    for (int d = 0; d < 8; d++) begin
+      index = base_r + index_t'(d);
+      if (index_t'(d) < open_span && !done_r[index] && !any_open) begin
+        next_use = index;
+        any_open = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    done_nxt = done_r;
+    if (rsp_valid && any_open) begin
+      done_nxt[next_use] = 1'b1;
+    end
+    for (int d = 0; d < 8; d++) begin
+      index = base_r + index_t'(d);
+      if (index_t'(d) < open_span && (alt_r[index] ? kill_alt : kill)) begin
+        done_nxt[index] = 1'b1;
+      end
+    end
+    base_nxt   = issue_count_r;
+    base_found = 1'b0;
+    for (int d = 0; d < 8; d++) begin
+      index = base_r + index_t'(d);
+      if (index_t'(d) < open_span && !done_nxt[index] && !base_found) begin
+        base_nxt   = index;
+        base_found = 1'b1;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     init_r  <= 1'b0;
     track_q <= track;
     if (!rst_n) begin
       issue_count_r <= '0;
-      next_use_r    <= '0;
+      base_r        <= '0;
+      done_r        <= '0;
       track_open_r  <= 1'b0;
     end else begin
+      done_r <= done_nxt;
+      base_r <= base_nxt;
       if (issue) begin
-        issue_count_r <= issue_count_r + 1'b1;
+        issue_count_r        <= issue_count_r + 1'b1;
+        alt_r[issue_count_r] <= word_alt;
+        done_r[issue_count_r] <= 1'b0;
       end
       if (issue && issue_count_r == track) begin
         track_open_r <= 1'b1;
+        track_alt_r  <= word_alt;
         track_addr_r <= word_addr;
         track_tag_r  <= word_tag;
-      end else if (kill || (rsp_valid && next_use_r == track)) begin
+      end else if ((track_alt_r ? kill_alt : kill) || (rsp_valid && any_open && next_use == track)) begin
         track_open_r <= 1'b0;
-      end
-      if (kill) begin
-        next_use_r <= issue_count_r;
-      end else if (rsp_valid) begin
-        next_use_r <= next_use_r + 1'b1;
       end
     end
   end
@@ -115,8 +168,8 @@ module gld_port
     if (!init_r && rst_n) begin
       // a response is used only for an open read, the oldest one
       if (rsp_valid) begin
-        assert (next_use_r != issue_count_r);
-        if (next_use_r == track) begin
+        assert (any_open);
+        if (any_open && next_use == track) begin
           assert (track_open_r);
           assert (rsp_addr == track_addr_r && rsp_tag == track_tag_r);
           assert (rsp_code == OTP_CW_W'(track_addr_r));
