@@ -521,3 +521,51 @@ as known issues in the README.
        top-level ``mb_too_long`` (MB_RUN_LEN against the formula with the
        hold), ``mb_wdog_bound`` (a run at RUN_WDOG equal to R passes, one at
        R - 1 is refused), ``make model-test``
+
+5.2 Findings of the Later Tests
+-------------------------------
+
+The top-level lockout tests and the widened assertion testbench of the
+key-on bound found the three cases below after the RTL review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R5-4
+     - A load command took the run source of the run before it. After a
+       TAP run an APB load command left TAP writes and ATE_CTRL served,
+       and after an APB run a TAP load command locked the TAP out of its
+       own command.
+     - medium
+     - A load command is a run of the side that wrote REP_CTRL.LOAD, and
+       STATUS.SOURCE reads that side (section 13.4 of the specification).
+     - top-level ``lock_load_apb`` and ``lock_load_tap``, and
+       ``tb_kon_bound_sva`` (source after each load command)
+   * - R5-5
+     - An abort with no run in progress cleared a start kept during a load
+       or readout. The specification kept such a start until the chain
+       was free and ignored an abort with no run, without saying which
+       rule wins.
+     - low
+     - The specification states that an abort cancels a kept start, with
+       no run and no verdict (section 15.12), as the RTL does.
+     - ``tb_kon_bound_sva`` (a cancelled start never runs, a kept start
+       is never lost)
+   * - R5-6
+     - The specification kept a TAP start that arrives during a load or
+       readout, while the register bank refuses an ATE_CTRL start when
+       the block reads busy.
+     - low
+     - The specification keeps only the i_sm_start and i_pwr_good starts
+       and refuses the CTRL and ATE_CTRL starts then, as during a run
+       (section 15.12).
+     - ``unit-tb_nsn_acc`` and ``unit-tb_nsn_tap`` (CTRL.START and
+       ATE_CTRL start refused while the busy input is high, which the
+       key-on manager also raises while the chain is held). No top-level
+       test starts through the TAP during a readout.
