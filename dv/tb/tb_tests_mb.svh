@@ -1547,42 +1547,58 @@ endtask
 // ============================================================================
 // Dispatch
 // ============================================================================
+// A parameterized test is called from one place only, because the
+// simulator's C++ build inlines a task body at each call site and the
+// testbench's main process is otherwise too large to compile in time.
+localparam int unsigned PICK_NONE = 0;
+localparam int unsigned PICK_HIT = 1;
+localparam int unsigned PICK_STUCK = 2;
+localparam int unsigned PICK_TRAFFIC = 3;
+localparam int unsigned PICK_POWER_UP = 4;
+
 task automatic run_tests_mb(input string name, output bit handled);
+  int unsigned pick = PICK_NONE;
+  int unsigned kind = 0;
+  int unsigned mem = 0;
+  bit          verify = 1'b0;
+  bit          on_enable = 1'b0;
+  bit          silent = 1'b0;
+  logic        value = 1'b0;
   handled = 1'b1;
   unique case (name)
-    "mb_stuck_fail":       test_mb_stuck(2, 1'b0, 1'b0);
-    "mb_stuck_en":         test_mb_stuck(1, 1'b1, 1'b0);
-    "mb_stuck_fail_high":  test_mb_stuck(2, 1'b0, 1'b1);
-    "mb_stuck_en_high":    test_mb_stuck(1, 1'b1, 1'b1);
+    "mb_stuck_fail":      begin pick = PICK_STUCK; mem = 2; on_enable = 1'b0; value = 1'b0; end
+    "mb_stuck_en":        begin pick = PICK_STUCK; mem = 1; on_enable = 1'b1; value = 1'b0; end
+    "mb_stuck_fail_high": begin pick = PICK_STUCK; mem = 2; on_enable = 1'b0; value = 1'b1; end
+    "mb_stuck_en_high":   begin pick = PICK_STUCK; mem = 1; on_enable = 1'b1; value = 1'b1; end
     "mb_ce_watch":         test_mb_ce_watch();
     "mb_ce_slice":         test_mb_ce_slice();
-    "mb_abort_test":       test_mb_hit(MB_HIT_ABORT, 1'b0);
-    "mb_abort_verify":     test_mb_hit(MB_HIT_ABORT, 1'b1);
-    "mb_wdog_test":        test_mb_hit(MB_HIT_WDOG, 1'b0);
-    "mb_wdog_verify":      test_mb_hit(MB_HIT_WDOG, 1'b1);
-    "mb_rst_test":         test_mb_hit(MB_HIT_RST, 1'b0);
-    "mb_rst_verify":       test_mb_hit(MB_HIT_RST, 1'b1);
-    "mb_axi_rst_test":     test_mb_hit(MB_HIT_AXI_RST, 1'b0);
-    "mb_axi_rst_verify":   test_mb_hit(MB_HIT_AXI_RST, 1'b1);
-    "mb_trst_test":        test_mb_hit(MB_HIT_TRST, 1'b0);
-    "mb_trst_verify":      test_mb_hit(MB_HIT_TRST, 1'b1);
-    "mb_tlr_test":         test_mb_hit(MB_HIT_TLR, 1'b0);
-    "mb_tlr_verify":       test_mb_hit(MB_HIT_TLR, 1'b1);
-    "mb_rep_rst_test":     test_mb_hit(MB_HIT_REP_RST, 1'b0);
-    "mb_rep_rst_verify":   test_mb_hit(MB_HIT_REP_RST, 1'b1);
+    "mb_abort_test":      begin pick = PICK_HIT; kind = MB_HIT_ABORT; verify = 1'b0; end
+    "mb_abort_verify":    begin pick = PICK_HIT; kind = MB_HIT_ABORT; verify = 1'b1; end
+    "mb_wdog_test":       begin pick = PICK_HIT; kind = MB_HIT_WDOG; verify = 1'b0; end
+    "mb_wdog_verify":     begin pick = PICK_HIT; kind = MB_HIT_WDOG; verify = 1'b1; end
+    "mb_rst_test":        begin pick = PICK_HIT; kind = MB_HIT_RST; verify = 1'b0; end
+    "mb_rst_verify":      begin pick = PICK_HIT; kind = MB_HIT_RST; verify = 1'b1; end
+    "mb_axi_rst_test":    begin pick = PICK_HIT; kind = MB_HIT_AXI_RST; verify = 1'b0; end
+    "mb_axi_rst_verify":  begin pick = PICK_HIT; kind = MB_HIT_AXI_RST; verify = 1'b1; end
+    "mb_trst_test":       begin pick = PICK_HIT; kind = MB_HIT_TRST; verify = 1'b0; end
+    "mb_trst_verify":     begin pick = PICK_HIT; kind = MB_HIT_TRST; verify = 1'b1; end
+    "mb_tlr_test":        begin pick = PICK_HIT; kind = MB_HIT_TLR; verify = 1'b0; end
+    "mb_tlr_verify":      begin pick = PICK_HIT; kind = MB_HIT_TLR; verify = 1'b1; end
+    "mb_rep_rst_test":    begin pick = PICK_HIT; kind = MB_HIT_REP_RST; verify = 1'b0; end
+    "mb_rep_rst_verify":  begin pick = PICK_HIT; kind = MB_HIT_REP_RST; verify = 1'b1; end
     "mb_rep_rst_traffic":  test_mb_rep_rst_traffic();
     "mb_wdog_bound":       test_mb_wdog_bound();
-    "mb_rst_traffic":      test_mb_reset_traffic(MB_TRAFFIC_RST);
-    "mb_axi_rst_traffic":  test_mb_reset_traffic(MB_TRAFFIC_AXI_RST);
-    "mb_trst_traffic":     test_mb_reset_traffic(MB_TRAFFIC_TRST);
-    "mb_trst_insys_test":  test_mb_hit(MB_HIT_TRST_INSYS, 1'b0);
-    "mb_tlr_insys_verify": test_mb_hit(MB_HIT_TLR_INSYS, 1'b1);
+    "mb_rst_traffic":     begin pick = PICK_TRAFFIC; kind = MB_TRAFFIC_RST; end
+    "mb_axi_rst_traffic": begin pick = PICK_TRAFFIC; kind = MB_TRAFFIC_AXI_RST; end
+    "mb_trst_traffic":    begin pick = PICK_TRAFFIC; kind = MB_TRAFFIC_TRST; end
+    "mb_trst_insys_test": begin pick = PICK_HIT; kind = MB_HIT_TRST_INSYS; verify = 1'b0; end
+    "mb_tlr_insys_verify": begin pick = PICK_HIT; kind = MB_HIT_TLR_INSYS; verify = 1'b1; end
     "mb_mfg_tap":          test_mb_mfg_tap();
     "mb_first_axi":        test_mb_first_axi();
     "mb_first_tap":        test_mb_first_tap();
     "mb_first_write":      test_mb_first_write();
-    "mb_pwrup_slow":       test_mb_power_up(1'b0);
-    "mb_pwrup_silent":     test_mb_power_up(1'b1);
+    "mb_pwrup_slow":      begin pick = PICK_POWER_UP; silent = 1'b0; end
+    "mb_pwrup_silent":    begin pick = PICK_POWER_UP; silent = 1'b1; end
     "mb_first_access":     test_mb_first_access();
     "mb_refuse_run":       test_mb_refuse_run();
     "mb_refuse_if":        test_mb_refuse_if();
@@ -1591,5 +1607,13 @@ task automatic run_tests_mb(input string name, output bit handled);
       if (name.len() > 3 && name.substr(0, 2) == "mb_") test_mb_case();
       else handled = 1'b0;
     end
+  endcase
+
+  unique case (pick)
+    PICK_HIT:      test_mb_hit(kind, verify);
+    PICK_STUCK:    test_mb_stuck(mem, on_enable, value);
+    PICK_TRAFFIC:  test_mb_reset_traffic(kind);
+    PICK_POWER_UP: test_mb_power_up(silent);
+    default:       ;
   endcase
 endtask
