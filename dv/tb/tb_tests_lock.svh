@@ -58,10 +58,13 @@ task automatic lock_long_hold();
   tap_apb_write(REG_CFG0 + 12'(4 * LOCK_CFG6), cfg6);
 endtask
 
-// Verdict of the load command: done, rails at fail, REP_LOAD
-task automatic lock_expect_load_verdict(input string what, input int unsigned done_before);
+// Verdict of the load command: done, rails at fail, REP_LOAD, and the
+// source read through APB and the TAP once the partition is released
+task automatic lock_expect_load_verdict(input string what, input int unsigned done_before,
+                                        input logic [1:0] source);
   longint unsigned done_cycle;
   logic   [31:0]   status;
+  logic   [42:0]   result;
   wait_verdict(done_before, done_cycle);
   tap_apb_read(REG_STATUS, status);
   $display("RESULT: %s: verdict at cycle %0d, STATUS 0x%08h, SOURCE %0d", what, done_cycle, status,
@@ -71,135 +74,173 @@ task automatic lock_expect_load_verdict(input string what, input int unsigned do
   expect_eq($sformatf("STATUS.PASS after %s", what), 64'(status[ST_PASS]), 64'(0));
   expect_eq($sformatf("STATUS.REASON after %s", what), 64'(status[ST_REASON_LSB+:4]),
             64'(REASON_REP_LOAD));
+  expect_eq($sformatf("STATUS.SOURCE through APB after %s", what), 64'(status[ST_SOURCE_LSB+:2]),
+            64'(source));
+  wait_part_out_of_reset(2000);
+
+  tap_reg(1'b0, REG_STATUS, 32'd0, result);
+  tap_expect_reg($sformatf("TAP read of STATUS after %s", what), result, 1'b0, 1'b0);
+  expect_eq($sformatf("STATUS.SOURCE through the TAP after %s", what),
+            64'(result[ST_SOURCE_LSB+:2]), 64'(source));
+endtask
+
+// Full OTP run of APB or the TAP, checked against the model
+task automatic lock_run(input logic [1:0] source);
+  longint unsigned start_cycle;
+  longint unsigned done_cycle;
+  int unsigned     done_before;
+  stim_case = (stim_path[0] != "") ? 0 : -1;
+  if (source == TAP_SOURCE_TAP) begin
+    tap_ate_start("the run before the load command", done_before);
+  end else begin
+    done_before = done_rises;
+    start_run(source, start_cycle);
+  end
+  wait_verdict(done_before, done_cycle);
+  tap_check_run(0, source);
   wait_part_out_of_reset(2000);
 endtask
 
 // ============================================================================
-// APB load command after a run of the TAP
+// Load command of APB
 // ============================================================================
 // The load command is an in-system run, so the TAP is locked out for all of
-// it, whichever side started the run before.
-task automatic test_lock_load_apb();
-  longint unsigned        done_cycle;
-  int unsigned            done_before;
-  logic            [ 7:0] ate;
-  logic            [31:0] irq_enable;
-  logic            [31:0] mb_cfg0;
-  logic            [31:0] value;
-  logic                   slverr;
-
-  // full OTP run of the TAP
-  stim_case = (stim_path[0] != "") ? 0 : -1;
-  tap_ate_start("the run before the load command", done_before);
-  wait_verdict(done_before, done_cycle);
-  tap_check_run(0, TAP_SOURCE_TAP);
-  wait_part_out_of_reset(2000);
+// it, whichever side started the run before. APB itself is not locked out
+// and its writes follow the busy rules alone.
+task automatic lock_load_apb(input string after);
+  int unsigned        done_before;
+  logic        [ 7:0] ate;
+  logic        [31:0] irq_enable;
+  logic        [31:0] mb_cfg0;
+  logic        [31:0] value;
+  logic               slverr;
 
   // set-up between runs
   irq_enable = 32'h1 << TAP_IRQ_LOCKOUT;
   tap_apb_write(REG_IRQ_ENABLE, irq_enable);
   tap_apb_write(REG_IRQ_STATUS, 32'h1 << TAP_IRQ_LOCKOUT);
-  lock_expect_lockout("before the load command", 1'b0);
+  lock_expect_lockout($sformatf("before the APB load command %s", after), 1'b0);
   lock_long_hold();
   tap_apb_read(REG_MB_CFG0, mb_cfg0);
 
   // load command from APB
   done_before = done_rises;
   tap_apb_write_err(REG_REP_CTRL, 32'h1 << REP_CTRL_LOAD, slverr);
-  expect_eq("PSLVERR of REP_CTRL.LOAD from APB between runs", 64'(slverr), 64'(0));
-  lock_expect_busy("after the APB write of REP_CTRL.LOAD");
+  expect_eq($sformatf("PSLVERR of REP_CTRL.LOAD from APB %s", after), 64'(slverr), 64'(0));
+  lock_expect_busy($sformatf("after the APB write of REP_CTRL.LOAD %s", after));
+
+  // APB write outside the busy rules is served
+  irq_enable |= 32'h1 << TAP_IRQ_DONE;
+  tap_apb_write_err(REG_IRQ_ENABLE, irq_enable, slverr);
+  expect_eq($sformatf("PSLVERR of an IRQ_ENABLE write in the APB load command %s", after),
+            64'(slverr), 64'(0));
 
   // TAP accesses are locked out
-  lock_tap_write("TAP write of IRQ_ENABLE during an APB load command", REG_IRQ_ENABLE, 32'h7, 1'b1,
-                 1'b1);
-  lock_tap_write("TAP write of MB_CFG0 during an APB load command", REG_MB_CFG0, mb_cfg0 ^ 32'h30,
-                 1'b1, 1'b1);
+  lock_tap_write($sformatf("TAP write of IRQ_ENABLE in the APB load command %s", after),
+                 REG_IRQ_ENABLE, 32'h7, 1'b1, 1'b1);
+  lock_tap_write($sformatf("TAP write of MB_CFG0 in the APB load command %s", after), REG_MB_CFG0,
+                 mb_cfg0 ^ 32'h30, 1'b1, 1'b1);
   tap_ate(4'(1 << TAP_ATE_ABORT), ate);
-  expect_eq("ATE_CTRL abort during an APB load command: DONE", 64'(ate[TAP_ATE_DONE]), 64'(1));
-  expect_eq("ATE_CTRL abort during an APB load command: ERROR", 64'(ate[TAP_ATE_ERROR]), 64'(1));
-  expect_eq("ATE_CTRL abort during an APB load command: LOCKOUT", 64'(ate[TAP_ATE_LOCKOUT]), 64'(1));
-  lock_expect_lockout("during an APB load command", 1'b1);
+  expect_eq($sformatf("ATE_CTRL abort in the APB load command %s: DONE", after),
+            64'(ate[TAP_ATE_DONE]), 64'(1));
+  expect_eq($sformatf("ATE_CTRL abort in the APB load command %s: ERROR", after),
+            64'(ate[TAP_ATE_ERROR]), 64'(1));
+  expect_eq($sformatf("ATE_CTRL abort in the APB load command %s: LOCKOUT", after),
+            64'(ate[TAP_ATE_LOCKOUT]), 64'(1));
+  lock_expect_lockout($sformatf("in the APB load command %s", after), 1'b1);
 
   // APB configuration, repair and start writes are refused as in a run
-  lock_apb_refused("a CFG1 write during an APB load command", REG_CFG0 + 12'h4, 32'h0000_0005);
-  lock_apb_refused("an MB_CFG0 write during an APB load command", REG_MB_CFG0, mb_cfg0 ^ 32'h30);
-  lock_apb_refused("a REP_WIN write during an APB load command", REG_REP_WIN, 32'h0000_8001);
-  lock_apb_refused("a REP_CTRL.LOAD during an APB load command", REG_REP_CTRL, 32'h1 << REP_CTRL_LOAD);
-  lock_apb_refused("a CTRL.START during an APB load command", REG_CTRL, 32'h1 << CTRL_START);
-  lock_expect_busy("after the last refused write");
+  lock_apb_refused("a CFG1 write in an APB load command", REG_CFG0 + 12'h4, 32'h0000_0005);
+  lock_apb_refused("an MB_CFG0 write in an APB load command", REG_MB_CFG0, mb_cfg0 ^ 32'h30);
+  lock_apb_refused("a REP_WIN write in an APB load command", REG_REP_WIN, 32'h0000_8001);
+  lock_apb_refused("a REP_CTRL.LOAD in an APB load command", REG_REP_CTRL, 32'h1 << REP_CTRL_LOAD);
+  lock_apb_refused("a CTRL.START in an APB load command", REG_CTRL, 32'h1 << CTRL_START);
+  lock_expect_busy($sformatf("after the last refused write %s", after));
 
-  // the refused TAP accesses changed nothing
-  lock_expect_load_verdict("APB load command after a TAP run", done_before);
+  // verdict, and the refused TAP accesses changed nothing
+  lock_expect_load_verdict($sformatf("the APB load command %s", after), done_before, SOURCE_APB);
   tap_apb_read(REG_IRQ_ENABLE, value);
-  expect_eq("IRQ_ENABLE after the locked-out TAP write", 64'(value), 64'(irq_enable));
+  expect_eq($sformatf("IRQ_ENABLE after the APB load command %s", after), 64'(value),
+            64'(irq_enable));
   tap_apb_read(REG_MB_CFG0, value);
-  expect_eq("MB_CFG0 after the refused writes", 64'(value), 64'(mb_cfg0));
-  lock_expect_lockout("after the APB load command", 1'b1);
+  expect_eq($sformatf("MB_CFG0 after the APB load command %s", after), 64'(value), 64'(mb_cfg0));
+  lock_expect_lockout($sformatf("after the APB load command %s", after), 1'b1);
+endtask
+
+task automatic test_lock_load_apb();
+  lock_run(TAP_SOURCE_TAP);
+  lock_load_apb("after a TAP run");
+
+  lock_run(SOURCE_APB);
+  lock_load_apb("after an APB run");
 endtask
 
 // ============================================================================
-// TAP load command after a run of APB
+// Load command of the TAP
 // ============================================================================
 // The load command belongs to the TAP, so its REG_ACCESS writes are served
 // and only the busy rules refuse them, without LOCKOUT.
-task automatic test_lock_load_tap();
-  longint unsigned        start_cycle;
-  longint unsigned        done_cycle;
-  int unsigned            done_before;
-  logic            [ 7:0] ate;
-  logic            [31:0] mb_cfg0;
-  logic            [31:0] value;
-
-  // full OTP run of APB
-  stim_case   = (stim_path[0] != "") ? 0 : -1;
-  done_before = done_rises;
-  start_run(SOURCE_APB, start_cycle);
-  wait_verdict(done_before, done_cycle);
-  tap_check_run(0, SOURCE_APB);
-  wait_part_out_of_reset(2000);
+task automatic lock_load_tap(input string after);
+  int unsigned        done_before;
+  logic        [ 7:0] ate;
+  logic        [31:0] mb_cfg0;
+  logic        [31:0] value;
 
   // set-up between runs
   tap_apb_write(REG_IRQ_ENABLE, 32'h0);
   tap_apb_write(REG_IRQ_STATUS, 32'h1 << TAP_IRQ_LOCKOUT);
-  lock_expect_lockout("before the load command", 1'b0);
+  lock_expect_lockout($sformatf("before the TAP load command %s", after), 1'b0);
   lock_long_hold();
   tap_apb_read(REG_MB_CFG0, mb_cfg0);
 
   // load command from the TAP
   done_before = done_rises;
-  lock_tap_write("TAP write of REP_CTRL.LOAD between runs", REG_REP_CTRL, 32'h1 << REP_CTRL_LOAD,
-                 1'b0, 1'b0);
-  lock_expect_busy("after the TAP write of REP_CTRL.LOAD");
+  lock_tap_write($sformatf("TAP write of REP_CTRL.LOAD %s", after), REG_REP_CTRL,
+                 32'h1 << REP_CTRL_LOAD, 1'b0, 1'b0);
+  lock_expect_busy($sformatf("after the TAP write of REP_CTRL.LOAD %s", after));
 
   // TAP writes follow the busy rules alone
-  lock_tap_write("TAP write of IRQ_ENABLE during a TAP load command", REG_IRQ_ENABLE,
-                 32'h1 << TAP_IRQ_DONE, 1'b0, 1'b0);
-  lock_tap_write("TAP write of MB_CFG0 during a TAP load command", REG_MB_CFG0, mb_cfg0 ^ 32'h30,
-                 1'b1, 1'b0);
-  lock_tap_write("TAP write of CFG1 during a TAP load command", REG_CFG0 + 12'h4, 32'h0000_0005,
-                 1'b1, 1'b0);
-  lock_tap_write("TAP write of REP_CTRL.LOAD during a TAP load command", REG_REP_CTRL,
-                 32'h1 << REP_CTRL_LOAD, 1'b1, 1'b0);
+  lock_tap_write($sformatf("TAP write of IRQ_ENABLE in the TAP load command %s", after),
+                 REG_IRQ_ENABLE, 32'h1 << TAP_IRQ_DONE, 1'b0, 1'b0);
+  lock_tap_write($sformatf("TAP write of MB_CFG0 in the TAP load command %s", after), REG_MB_CFG0,
+                 mb_cfg0 ^ 32'h30, 1'b1, 1'b0);
+  lock_tap_write($sformatf("TAP write of CFG1 in the TAP load command %s", after), REG_CFG0 + 12'h4,
+                 32'h0000_0005, 1'b1, 1'b0);
+  lock_tap_write($sformatf("TAP write of REP_CTRL.LOAD in the TAP load command %s", after),
+                 REG_REP_CTRL, 32'h1 << REP_CTRL_LOAD, 1'b1, 1'b0);
   tap_ate(4'(1 << TAP_ATE_START), ate);
-  expect_eq("ATE_CTRL start during a TAP load command: DONE", 64'(ate[TAP_ATE_DONE]), 64'(1));
-  expect_eq("ATE_CTRL start during a TAP load command: ERROR", 64'(ate[TAP_ATE_ERROR]), 64'(1));
-  expect_eq("ATE_CTRL start during a TAP load command: LOCKOUT", 64'(ate[TAP_ATE_LOCKOUT]), 64'(0));
-  lock_expect_lockout("during a TAP load command", 1'b0);
+  expect_eq($sformatf("ATE_CTRL start in the TAP load command %s: DONE", after),
+            64'(ate[TAP_ATE_DONE]), 64'(1));
+  expect_eq($sformatf("ATE_CTRL start in the TAP load command %s: ERROR", after),
+            64'(ate[TAP_ATE_ERROR]), 64'(1));
+  expect_eq($sformatf("ATE_CTRL start in the TAP load command %s: LOCKOUT", after),
+            64'(ate[TAP_ATE_LOCKOUT]), 64'(0));
+  lock_expect_lockout($sformatf("in the TAP load command %s", after), 1'b0);
 
   // APB configuration, repair and start writes are refused as in a run
-  lock_apb_refused("a CFG1 write during a TAP load command", REG_CFG0 + 12'h4, 32'h0000_0005);
-  lock_apb_refused("an MB_CFG0 write during a TAP load command", REG_MB_CFG0, mb_cfg0 ^ 32'h30);
-  lock_apb_refused("a REP_CTRL.LOAD during a TAP load command", REG_REP_CTRL, 32'h1 << REP_CTRL_LOAD);
-  lock_apb_refused("a CTRL.START during a TAP load command", REG_CTRL, 32'h1 << CTRL_START);
-  lock_expect_busy("after the last refused write");
+  lock_apb_refused("a CFG1 write in a TAP load command", REG_CFG0 + 12'h4, 32'h0000_0005);
+  lock_apb_refused("an MB_CFG0 write in a TAP load command", REG_MB_CFG0, mb_cfg0 ^ 32'h30);
+  lock_apb_refused("a REP_CTRL.LOAD in a TAP load command", REG_REP_CTRL, 32'h1 << REP_CTRL_LOAD);
+  lock_apb_refused("a CTRL.START in a TAP load command", REG_CTRL, 32'h1 << CTRL_START);
+  lock_expect_busy($sformatf("after the last refused write %s", after));
 
-  lock_expect_load_verdict("TAP load command after an APB run", done_before);
+  // verdict, and only the served TAP write took effect
+  lock_expect_load_verdict($sformatf("the TAP load command %s", after), done_before,
+                           TAP_SOURCE_TAP);
   tap_apb_read(REG_IRQ_ENABLE, value);
-  expect_eq("IRQ_ENABLE after the TAP write in the load command", 64'(value),
+  expect_eq($sformatf("IRQ_ENABLE after the TAP load command %s", after), 64'(value),
             64'(32'h1 << TAP_IRQ_DONE));
   tap_apb_read(REG_MB_CFG0, value);
-  expect_eq("MB_CFG0 after the refused writes", 64'(value), 64'(mb_cfg0));
-  lock_expect_lockout("after the TAP load command", 1'b0);
+  expect_eq($sformatf("MB_CFG0 after the TAP load command %s", after), 64'(value), 64'(mb_cfg0));
+  lock_expect_lockout($sformatf("after the TAP load command %s", after), 1'b0);
+endtask
+
+task automatic test_lock_load_tap();
+  lock_run(SOURCE_APB);
+  lock_load_tap("after an APB run");
+
+  lock_run(TAP_SOURCE_TAP);
+  lock_load_tap("after a TAP run");
 endtask
 
 // ============================================================================
