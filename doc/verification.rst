@@ -147,9 +147,13 @@ tap_rst_clk,
 tap_rst_trst,
 tap_rst_tlr,
 tap_apb_same
-lock_load_apb,          TAP lockout and refused writes during a load command
-lock_load_tap           of APB after a run of the TAP, and of the TAP after
-                        a run of APB
+lock_load_apb,          load command of APB and of the TAP, each after a run
+lock_load_tap           of the other side and after one of its own. The TAP
+                        is locked out for the whole APB load command and
+                        never in a TAP one, APB configuration, repair and
+                        start writes are refused as in a run, and
+                        STATUS.SOURCE read through APB and the TAP after the
+                        command gives its side (2 for APB, 3 for the TAP)
 comp_cube, comp_apb,    compression entry, solved cubes at the chain inputs,
 comp_faults,            tester outputs with failing and X chains, mask codes,
 comp_masks, mask_swap,  mask records at their patterns, double-bit error in a
