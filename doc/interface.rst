@@ -897,8 +897,8 @@ CFG registers reset to zero, except CFG6, which resets to soft_shifts 64
 and part_rst_cycles 16. After an OTP run the CFG registers hold the loaded
 descriptor. The CFG registers read the record in force, so during a
 compression session CFG2 reads comp_mode set and the 50 percent budget.
-The ECC counters clear only on reset. The run-result registers (MISR, FIRST_FAIL, CKPT_COUNT,
-PAT_DONE) clear at the start of each run.
+The ECC counters clear only on reset. The run-result registers (MISR,
+FIRST_FAIL, CKPT_COUNT, PAT_DONE) clear at the start of each run.
 
 12.3 Requests that meet
 -----------------------
@@ -1025,14 +1025,14 @@ nothing and reads the current status.
 ----------------------------
 
 An ATE_CTRL start requests an OTP run, or a register run when CFG_SRC is
-set. The run is owned by the TAP and reads SOURCE = 3 in STATUS. An ATE_CTRL abort acts on a run owned by the TAP and
-is ignored otherwise. A compression session forces comp_mode, and with it
-the 50 percent budget, for every run until it ends. It also forces the
-LBIST content, because a compression session never runs MBIST. CFG2 and
-MB_CFG0 read the forced values during the session and the written ones
-after it. STATUS.COMP_ACTIVE is set during a session. A session is entered and
-ended through ATE_CTRL or through CTRL.COMP_ENTER and CTRL.COMP_EXIT, and
-belongs to the side that entered it.
+set. The run is owned by the TAP, and STATUS.SOURCE reads 3. An ATE_CTRL
+abort acts on a run owned by the TAP and is ignored otherwise. A compression
+session forces comp_mode, and with it the 50 percent budget, for every run
+until it ends. It also forces the LBIST content, because a compression
+session never runs MBIST. CFG2 and MB_CFG0 read the forced values during the
+session and the written ones after it. STATUS.COMP_ACTIVE is set during a
+session. A session is entered and ended through ATE_CTRL or through
+CTRL.COMP_ENTER and CTRL.COMP_EXIT, and belongs to the side that entered it.
 
 A refused command does nothing, and the refusals are listed below. APB
 refusals answer PSLVERR and ATE_CTRL refusals set ERROR.
@@ -1054,15 +1054,16 @@ REG_ACCESS or ATE_CTRL            lockout (section 13.4)
 ------------
 
 An in-system run is a run not started by the TAP, from the fence request
-until the partition reset is released, and an APB start or an APB write of
-REP_CTRL.LOAD accepted but not yet reported busy. A load command is a run
-of the side that wrote REP_CTRL.LOAD, so STATUS.SOURCE reads 2 after a load
-command of APB and 3 after one of the TAP, whatever the source of the run
-before it. While an in-system run holds the partition, REG_ACCESS and ATE_CTRL accesses
-complete with ERROR and LOCKOUT set and do nothing. Each refused access
-sets IRQ_STATUS.LOCKOUT, which raises the interrupt when enabled.
-STATUS.LOCKOUT reads the same bit, so it stays set until IRQ_STATUS.LOCKOUT
-is written with 1. IDCODE, BYPASS and MISR_READ keep working.
+until the partition reset is released. An APB start or an APB write of
+REP_CTRL.LOAD that has been accepted but is not yet reported busy also
+counts as one. A load command is a run of the side that wrote REP_CTRL.LOAD.
+STATUS.SOURCE reads 2 after a load command from APB and 3 after one from the
+TAP, whatever the source of the run before it. While an in-system run holds
+the partition, REG_ACCESS and ATE_CTRL accesses complete with ERROR and
+LOCKOUT set and do nothing. Each refused access sets IRQ_STATUS.LOCKOUT,
+which raises the interrupt when enabled. STATUS.LOCKOUT reads the same bit,
+so it stays set until IRQ_STATUS.LOCKOUT is written with 1. IDCODE, BYPASS
+and MISR_READ keep working.
 
 13.5 Resets
 -----------
@@ -1644,16 +1645,16 @@ LBIST cannot see it because read data is bounded. In every pass, after the
 last background of each group, the engine issues one idle cycle, then one
 marked read of address 0 to each memory of the group in increasing index
 with only that collar's enable bit high, then one more idle cycle. The
-marked read carries the background and polarity of the last write
-operation of the group's last background, and the collar inverts its expected data, so it fails whenever at
-least one compared bit of address 0 holds its written value. The analyzer
-ignores a marked read. Over those M + 2 slots the engine requires the fail bit of every collar
-of the block, in the group or not, to be high exactly in the slot of its
-own marked read and low in every other slot.
-Any other value fails the run with reason MBIST, sets MB_STATUS.COLLAR_FAIL
-and records the collar's index. A table without a write element and a
-configuration with no background are refused at the descriptor check
-(section 15.9).
+marked read carries the background and polarity of the last write operation
+of the group's last background, and the collar inverts its expected data, so
+it fails whenever at least one compared bit of address 0 holds its written
+value. The analyzer ignores a marked read. Over those M + 2 slots the engine
+requires the fail bit of every collar of the block, in the group or not, to
+be high exactly in the slot of its own marked read and low in every other
+slot. Any other value fails the run with reason MBIST, sets
+MB_STATUS.COLLAR_FAIL and records the collar's index. A table without a
+write element and a configuration with no background are refused at the
+descriptor check (section 15.9).
 
 After the markers of the last group two queries are issued to every
 memory of the pass: o_mb_data = 0 asks whether the repair register has any
@@ -1704,7 +1705,8 @@ The length of a pass over memory set S, in cycles, is
 
 where B is the number of selected backgrounds, M_g the memories of S in
 group g, and E_e is D_g x (COUNT_e + 1), the group's addresses times the
-element's operations, for a march element and 256 x LENGTH_e for a pause. The first cycle is the clear strobe. The MBIST phase time
+element's operations, for a march element and 256 x LENGTH_e for a pause.
+The first cycle is the clear strobe. The MBIST phase time
 MB_CYCLES is T(all enabled memories), plus 1 + T(the merged memories) when
 a verify pass runs. For eight 4,096-word memories in two groups with the
 reset table (11 operations, two backgrounds) a pass takes
@@ -1735,7 +1737,8 @@ sticky MB_STATUS.SOFT_SEEN. The first failing operation of the run (memory
 with the lowest index in its slot, pass, background, element, operation
 index within the element and linear address) is kept in MB_FIRST_FAIL and
 MB_FIRST_ADDR, with the background as its code. When several marked-read
-checks fail, COLLAR_IDX names the first in slot order. Marked reads and queries never count as failing operations.
+checks fail, COLLAR_IDX names the first in slot order. Marked reads and
+queries never count as failing operations.
 
 15.8 Analyzer
 -------------
@@ -1795,7 +1798,8 @@ and the marked reads would find unknown data. Runs with LBIST content alone
 are not checked, so images and watchdog settings of earlier releases behave
 as before.
 
-``R = [(P + 1) x (L + 8) x N + 8 x soft_shifts + 1,024] + 2 x T(all enabled) + 1 + 96 x NUM_MEMS + 64 + H + 64``
+``R = [(P + 1) x (L + 8) x N + 8 x soft_shifts + 1,024] + 2 x T(all enabled)
++ 1 + 96 x NUM_MEMS + 64 + H + 64``
 
 The bracket is the LBIST term and is counted only with LBIST content. The
 next terms allow a test pass, the merge cycle and a verify pass over every
@@ -1921,16 +1925,16 @@ by W1C. READ_DONE is set when a readout ends and clears when the next
 chain operation starts. The repair window addresses of memories at or
 above NUM_MEMS are unmapped.
 
-STATUS.BUSY is set during a run as o_busy is, and also while a repair
-load outside a run or a readout holds the chain, so that starts,
-configuration writes and commands are refused then. o_busy shows runs
-alone, so it is never high together with o_done, and a readout after a
-run leaves o_done and the rails as they are. A start event of
-i_sm_start or i_pwr_good that arrives while STATUS.BUSY is set for a load
-or readout is kept and taken when the chain is free. A CTRL.START or an
-ATE_CTRL start is refused then, as during a run. CTRL.ABORT
-or a rise of i_sm_abort while a start is kept cancels that start, so no
-run follows and no verdict is given.
+STATUS.BUSY is set during a run, as o_busy is, and also while a repair load
+outside a run or a readout holds the chain. CTRL.START and ATE_CTRL starts,
+configuration writes and commands are refused while it is set. o_busy shows
+runs alone, so it is never high together with o_done, and a readout after a
+run leaves o_done and the rails as they are.
+
+A start event of i_sm_start or i_pwr_good that arrives during a repair load
+outside a run or a readout is kept, and the run starts when the chain is
+free. CTRL.ABORT or a rise of i_sm_abort cancels a kept start, and no run or
+verdict follows.
 
 Two verdict reasons are added to section 8.3: 14 MBIST (a memory with
 status 4 or 5, or a marked-read check failed) and 15 REP_LOAD (the repair
