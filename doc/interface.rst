@@ -847,6 +847,7 @@ Offset Name            Access Fields
 0x008  STATUS          RO     0 BUSY, 1 DONE, 2 PASS, 7:4 REASON, 11:8 STATE,
                               12 LOCKOUT, 13 SEC_SEEN, 14 DED_SEEN,
                               15 COMP_ACTIVE, 17:16 SOURCE of the last run
+                              (0 i_pwr_good, 1 i_sm_start, 2 APB, 3 TAP)
 0x00C  IRQ_STATUS      W1C    0 DONE, 1 SEC, 2 LOCKOUT
 0x010  IRQ_ENABLE      RW     as IRQ_STATUS
 0x020  START_WDOG      RW     start watchdog limit, reset 32'd50_000_000
@@ -1040,11 +1041,13 @@ refusals answer PSLVERR and ATE_CTRL refusals set ERROR.
 ================================= ============================================
 Request                           Refused when
 ================================= ============================================
-APB CTRL.START                    a run is in progress or starting, or a
+APB CTRL.START                    a run is in progress or starting, the
+                                  repair chain is held (section 15.12), or a
                                   session of the TAP is active
 APB CTRL.COMP_ENTER or COMP_EXIT  a run is in progress or starting, a session
                                   of the TAP is active, or both bits are set
-ATE_CTRL START without ABORT      a run is in progress or starting
+ATE_CTRL START without ABORT      a run is in progress or starting, or the
+                                  repair chain is held (section 15.12)
 ATE_CTRL COMP_ENTER or COMP_EXIT  a run is in progress or starting, an APB
                                   session is active, or both bits are set
 REG_ACCESS or ATE_CTRL            lockout (section 13.4)
@@ -1853,8 +1856,8 @@ held in reset, so every load is made by the key-on manager:
 
 A load outside a run that does not end within START_WDOG cycles is given
 up: the flag is set, MB_STATUS.REP_TIMEOUT is set and the partition is
-released with the repairs that the collars hold. A start event that
-arrives during a load outside a run is taken when the load ends.
+released with the repairs that the collars hold. Start events that
+arrive during such a load are handled as section 15.12 states.
 
 15.11 OTP repair area
 ---------------------
