@@ -553,8 +553,10 @@ key-on bound found the three cases below after the RTL review.
        was free and ignored an abort with no run, without saying which
        rule wins.
      - low
-     - The specification states that an abort cancels a kept start, with
-       no run and no verdict (section 15.12), as the RTL does.
+     - The specification states that CTRL.ABORT or a rise of i_sm_abort
+       cancels a kept start, with no run and no verdict (section 15.12),
+       as the RTL does. A TAP abort also cancels it after a run of the
+       TAP, which is listed as a known issue in the README.
      - ``tb_kon_bound_sva`` (a cancelled start never runs, a kept start
        is never lost)
    * - R5-6
