@@ -847,7 +847,6 @@ Offset Name            Access Fields
 0x008  STATUS          RO     0 BUSY, 1 DONE, 2 PASS, 7:4 REASON, 11:8 STATE,
                               12 LOCKOUT, 13 SEC_SEEN, 14 DED_SEEN,
                               15 COMP_ACTIVE, 17:16 SOURCE of the last run
-                              (0 i_pwr_good, 1 i_sm_start, 2 APB, 3 TAP)
 0x00C  IRQ_STATUS      W1C    0 DONE, 1 SEC, 2 LOCKOUT
 0x010  IRQ_ENABLE      RW     as IRQ_STATUS
 0x020  START_WDOG      RW     start watchdog limit, reset 32'd50_000_000
@@ -1059,14 +1058,15 @@ REG_ACCESS or ATE_CTRL            lockout (section 13.4)
 An in-system run is a run not started by the TAP, from the fence request
 until the partition reset is released. An APB start or an APB write of
 REP_CTRL.LOAD that has been accepted but is not yet reported busy also
-counts as one. A load command is a run of the side that wrote REP_CTRL.LOAD.
-STATUS.SOURCE reads 2 after a load command from APB and 3 after one from the
-TAP, whatever the source of the run before it. While an in-system run holds
-the partition, REG_ACCESS and ATE_CTRL accesses complete with ERROR and
-LOCKOUT set and do nothing. Each refused access sets IRQ_STATUS.LOCKOUT,
-which raises the interrupt when enabled. STATUS.LOCKOUT reads the same bit,
-so it stays set until IRQ_STATUS.LOCKOUT is written with 1. IDCODE, BYPASS
-and MISR_READ keep working.
+counts as one. STATUS.SOURCE reads 0 for a run of i_pwr_good, 1 for
+i_sm_start, 2 for APB and 3 for the TAP. A load command is a run of the side
+that wrote REP_CTRL.LOAD, so STATUS.SOURCE reads 2 after a load command from
+APB and 3 after one from the TAP, whatever the source of the run before it.
+While an in-system run holds the partition, REG_ACCESS and ATE_CTRL accesses
+complete with ERROR and LOCKOUT set and do nothing. Each refused access sets
+IRQ_STATUS.LOCKOUT, which raises the interrupt when enabled. STATUS.LOCKOUT
+reads the same bit, so it stays set until IRQ_STATUS.LOCKOUT is written with
+1. IDCODE, BYPASS and MISR_READ keep working.
 
 13.5 Resets
 -----------
