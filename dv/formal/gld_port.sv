@@ -82,22 +82,28 @@ module gld_port
   logic                  any_open;
   logic [7:0]            done_nxt;
   index_t                base_nxt;
-  logic                  base_found;
   index_t                index;
+
+  typedef struct packed {
+    logic   found;
+    index_t index;
+  } open_t;
 
   assign open_span = issue_count_r - base_r;
 
-  always_comb begin
-    next_use = issue_count_r;
-    any_open = 1'b0;
+  // Oldest issue from base whose done bit is clear, issue_count_r if none
+  function automatic open_t first_open(input logic [7:0] done);
+    index_t at;
+    first_open = '{found: 1'b0, index: issue_count_r};
     for (int d = 0; d < 8; d++) begin
-      index = base_r + index_t'(d);
-      if (index_t'(d) < open_span && !done_r[index] && !any_open) begin
-        next_use = index;
-        any_open = 1'b1;
+      at = base_r + index_t'(d);
+      if (index_t'(d) < open_span && !done[at] && !first_open.found) begin
+        first_open = '{found: 1'b1, index: at};
       end
     end
-  end
+  endfunction
+
+  assign {any_open, next_use} = first_open(done_r);
 
   always_comb begin
     done_nxt = done_r;
@@ -110,15 +116,7 @@ module gld_port
         done_nxt[index] = 1'b1;
       end
     end
-    base_nxt   = issue_count_r;
-    base_found = 1'b0;
-    for (int d = 0; d < 8; d++) begin
-      index = base_r + index_t'(d);
-      if (index_t'(d) < open_span && !done_nxt[index] && !base_found) begin
-        base_nxt   = index;
-        base_found = 1'b1;
-      end
-    end
+    base_nxt = first_open(done_nxt).index;
   end
 
   always @(posedge clk) begin
