@@ -939,6 +939,9 @@ MB_STATUS clear and its event       the new event wins, the bit stays set
 REG_ACCESS write to CTRL            refused with error, runs are controlled
                                     through ATE_CTRL
 REP_CTRL.LOAD and READ together     refused (APB: PSLVERR), no command
+REP_CTRL command and a pin start,   the start, abort or load goes ahead, the
+abort or due repair load when the   command is dropped and
+command reaches the key-on manager  MB_STATUS.CMD_DROPPED set (section 15.12)
 CTRL.START and TAP REP_CTRL.LOAD    the APB run starts, the load is refused
                                     as a lockout
 REP_CTRL.LOAD and a TAP access      the load is taken, the TAP access is
@@ -1013,7 +1016,8 @@ ATE_CTRL    3       BUSY        out: STATUS.BUSY when the command ran
 ATE_CTRL    4       RUN_DONE    out: STATUS.DONE when the command ran
 ATE_CTRL    5       PASS        out: STATUS.PASS when the command ran
 ATE_CTRL    6       SESSION     out: STATUS.COMP_ACTIVE when the command ran
-ATE_CTRL    7       TAP_RUN     out: a run started by the TAP is in progress
+ATE_CTRL    7       TAP_RUN     out: a run or load command started by the
+                                TAP is in progress
 MISR_READ   63:0    MISR        out: the signature when the access ran
 MISR_READ   64      DONE        out: the last access completed
 =========== ======= =========== ===============================================
@@ -1026,7 +1030,12 @@ nothing and reads the current status.
 
 An ATE_CTRL start requests an OTP run, or a register run when CFG_SRC is
 set. The run is owned by the TAP, and STATUS.SOURCE reads 3. An ATE_CTRL
-abort acts on a run owned by the TAP and is ignored otherwise. A compression
+abort acts on a run owned by the TAP and is ignored otherwise. A load
+command written by the TAP is such a run. A readout and a repair load
+outside a run (section 15.12) are runs of no side, also when STATUS.SOURCE
+still names the TAP from its last run: an ATE_CTRL abort, TRST* or
+Test-Logic-Reset then does nothing, a start kept from i_sm_start or
+i_pwr_good stays kept, and TAP_RUN reads 0. A compression
 session forces comp_mode, and with it the 50 percent budget, for every run
 until it ends. It also forces the LBIST content, because a compression
 session never runs MBIST. CFG2 and MB_CFG0 read the forced values during the
@@ -1047,6 +1056,8 @@ APB CTRL.COMP_ENTER or COMP_EXIT  a run is in progress or starting, a session
                                   of the TAP is active, or both bits are set
 ATE_CTRL START without ABORT      a run is in progress or starting, or the
                                   repair chain is held (section 15.12)
+APB REP_CTRL.LOAD                 as APB CTRL.START, and as section 15.12
+                                  states; a load command is a short run
 ATE_CTRL COMP_ENTER or COMP_EXIT  a run is in progress or starting, an APB
                                   session is active, or both bits are set
 REG_ACCESS or ATE_CTRL            lockout (section 13.4)
@@ -1905,7 +1916,7 @@ Offset Name            Access Fields
 0x220  MB_STATUS       RO/W1C 0 LOADED, 1 REP_DED (W1C), 2 REP_TIMEOUT
                               (W1C), 3 SOFT_SEEN (W1C), 4 COLLAR_FAIL,
                               11:8 COLLAR_IDX, 12 TOO_LONG, 13 CHAIN_BUSY,
-                              14 READ_DONE
+                              14 READ_DONE, 15 CMD_DROPPED (W1C)
 0x224  MB_MEM_STATUS0  RO     status of memory k (0 to 7) in 4k + 2:4k
 0x228  MB_MEM_STATUS1  RO     memories 8 to 15
 0x22C  MB_FIRST_FAIL   RO     3:0 MEM, 4 PASS (1 verify), 6:5 BG, 9:7
@@ -1944,6 +1955,17 @@ status 4 or 5, or a marked-read check failed) and 15 REP_LOAD (the repair
 was loaded outside a test). STATUS.STATE widens to bits 11:8, with state 8
 MBIST and 9 LOAD. ATE_CTRL bit 4 (CFG_SRC) makes an ATE_CTRL start a
 register run.
+
+A REP_CTRL load or readout command that the register bank has accepted
+reaches the key-on manager one cycle later. When in that cycle a rise of
+i_sm_start, a rise of i_pwr_good with autostart, an abort, or a repair
+load that has fallen due (the loaded flag fell in the cycle of the write)
+reaches it as well, that start, abort or load goes ahead as if the command
+had not been written, the command is dropped and MB_STATUS.CMD_DROPPED is
+set. No other state changes. CMD_DROPPED clears on i_rst_n or by W1C.
+During a compression session of the TAP an APB load command is refused
+with PSLVERR, as CTRL.START is; a load command of the TAP during an APB
+session is taken, as an ATE_CTRL start is.
 
 15.13 Errors
 ------------

@@ -434,7 +434,9 @@
 #define NSN_MB_STATUS_CHAIN_BUSY_MASK       0x00002000u
 #define NSN_MB_STATUS_READ_DONE_SHIFT       14u
 #define NSN_MB_STATUS_READ_DONE_MASK        0x00004000u
-#define NSN_MB_STATUS_W1C_MASK              0x0000000Eu
+#define NSN_MB_STATUS_CMD_DROPPED_SHIFT     15u
+#define NSN_MB_STATUS_CMD_DROPPED_MASK      0x00008000u
+#define NSN_MB_STATUS_W1C_MASK              0x0000800Eu
 
 /* Memory k in MB_MEM_STATUS(k / 8) bits 4(k mod 8) + 2:4(k mod 8) */
 #define NSN_MB_MEM_STATUS0_OFFSET           0x224u
