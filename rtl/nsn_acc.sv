@@ -57,6 +57,7 @@ module nsn_acc
     output logic                         o_irq,
     // status from nsn_kon
     input  logic                         i_busy,
+    input  logic                         i_run_busy,  // a run or load command, no readout
     input  logic                         i_done,
     input  logic                         i_pass,
     input  reason_e                      i_reason,
@@ -108,6 +109,7 @@ module nsn_acc
     input  logic                         i_st_too_long,
     input  logic                         i_st_read_done,
     input  logic                         i_chain_busy,
+    input  logic                         i_cmd_dropped,
     input  mem_status_e [  MAX_MEMS-1:0] i_mem_status,
     input  mb_first_t                    i_first,
     input  logic        [APB_DATA_W-1:0] i_run_len,
@@ -432,8 +434,11 @@ module nsn_acc
   // A load command is a run of its own source
   assign o_rep_load_tap = o_rep_load_cmd && !mb_load_apb;
 
+  // A readout or a load outside a run keeps the source of the run before it,
+  // so the TAP owns only a run or load command it started.
+  assign tap_run = i_run_busy && (i_source == SRC_TAP);
+
   // An in-system run is any run the TAP did not start
-  assign tap_run = i_busy && (i_source == SRC_TAP);
   assign foreign_run = (i_in_system && (i_source != SRC_TAP)) || reg_start_r || mb_load_apb || if_on;
 
   // The TAP may not write CTRL, so only the APB access is checked against it
@@ -578,6 +583,7 @@ module nsn_acc
       .i_st_too_long   (i_st_too_long),
       .i_st_read_done  (i_st_read_done),
       .i_chain_busy    (i_chain_busy),
+      .i_cmd_dropped   (i_cmd_dropped),
       .i_mem_status    (i_mem_status),
       .i_first         (i_first),
       .i_run_len       (i_run_len),

@@ -52,6 +52,7 @@ module nsn_acc_mb
     input  logic                         i_st_too_long,
     input  logic                         i_st_read_done,
     input  logic                         i_chain_busy,
+    input  logic                         i_cmd_dropped,  // pulse from the key-on manager
     input  mem_status_e [  MAX_MEMS-1:0] i_mem_status,
     input  mb_first_t                    i_first,
     input  logic        [APB_DATA_W-1:0] i_run_len,
@@ -91,6 +92,7 @@ module nsn_acc_mb
   localparam int unsigned MB_ST_TOO_LONG = 12;
   localparam int unsigned MB_ST_CHAIN_BUSY = 13;
   localparam int unsigned MB_ST_READ_DONE = 14;
+  localparam int unsigned MB_ST_CMD_DROPPED = 15;
 
   // MB_FIRST_FAIL fields
   localparam int unsigned FF_MEM_LSB = 0;
@@ -292,6 +294,25 @@ module nsn_acc_mb
   assign o_status_w1c = (i_wr_ok && (addr == ADDR_MB_STATUS) && strb[0]) ?
       wdata[MB_ST_SOFT_SEEN:MB_ST_REP_DED] : '0;
 
+  // Dropped command flag. Unlike the repair flags of nsn_mbist it clears on
+  // the block reset, so it is kept in the bank. A new drop wins over a clear
+  // in the same cycle.
+  logic cmd_dropped_r;
+  logic cmd_dropped_w1c;
+
+  assign cmd_dropped_w1c = i_wr_ok && (addr == ADDR_MB_STATUS) && strb[1]
+                           && wdata[MB_ST_CMD_DROPPED];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_dropped_r <= 1'b0;
+    end else if (i_cmd_dropped) begin
+      cmd_dropped_r <= 1'b1;
+    end else if (cmd_dropped_w1c) begin
+      cmd_dropped_r <= 1'b0;
+    end
+  end
+
   always_comb begin
     status_word                                  = '0;
     status_word[MB_ST_LOADED]                    = i_st_loaded;
@@ -303,6 +324,7 @@ module nsn_acc_mb
     status_word[MB_ST_TOO_LONG]                  = i_st_too_long;
     status_word[MB_ST_CHAIN_BUSY]                = i_chain_busy;
     status_word[MB_ST_READ_DONE]                 = i_st_read_done;
+    status_word[MB_ST_CMD_DROPPED]               = cmd_dropped_r;
   end
 
   always_comb begin

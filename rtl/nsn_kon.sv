@@ -114,7 +114,8 @@ module nsn_kon
     input logic i_loaded,
     output logic o_read_start,
     input logic i_chain_busy,
-    output logic o_run_busy,  // a run alone, for the pin
+    output logic o_run_busy,  // a run or load command, for the pin and the TAP
+    output logic o_cmd_dropped,  // pulse, repair command not carried out
     // AW channel
     input logic [AXI_ID_W-1:0] i_part_awid,
     input logic [AXI_ADDR_W-1:0] i_part_awaddr,
@@ -802,6 +803,10 @@ module nsn_kon
     end
   end
 
+  // A command that meets a start, an abort or a due load is not taken. The
+  // register bank has already answered it, so the loss is flagged instead.
+  assign o_cmd_dropped = (i_rep_load_cmd && !cmd_accept) || (i_rep_read_cmd && !read_go);
+
   // ==========================================================================
   // Token, test mode and sequencer
   // ==========================================================================
@@ -1410,6 +1415,11 @@ module nsn_kon
   a_read_at_rest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     read_start_r |-> !busy_r && (state_r inside {KON_IDLE, KON_DONE, KON_RECOVER}));
+
+  // every repair command is either carried out or flagged
+  a_cmd_fate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rep_load_cmd || i_rep_read_cmd |-> (cmd_accept || read_go) != o_cmd_dropped);
 
   a_no_start_in_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

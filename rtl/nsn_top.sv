@@ -397,6 +397,8 @@ module nsn_top
   logic                         rep_load_cmd;
   logic                         rep_load_tap;
   logic                         rep_read_cmd;
+  logic                         cmd_dropped;
+  logic                         run_busy;
   logic                         win_we;
   logic       [  MEM_IDX_W:0]   win_word;
   logic       [ APB_DATA_W-1:0] win_wdata;
@@ -493,6 +495,7 @@ module nsn_top
       .o_tap_abort     (tap_abort),
       .o_irq           (o_irq),
       .i_busy          (busy),
+      .i_run_busy      (run_busy),
       .i_done          (o_done),
       .i_pass          (o_pass_rail),
       .i_reason        (reason),
@@ -540,6 +543,7 @@ module nsn_top
       .i_st_too_long   (st_too_long),
       .i_st_read_done  (st_read_done),
       .i_chain_busy    (chain_busy),
+      .i_cmd_dropped   (cmd_dropped),
       .i_mem_status    (mem_status),
       .i_first         (mb_first),
       .i_run_len       (mb_run_len),
@@ -599,7 +603,7 @@ module nsn_top
       .o_pass_rail     (o_pass_rail),
       .o_fail_rail     (o_fail_rail),
       .o_busy          (busy),
-      .o_run_busy      (o_busy),
+      .o_run_busy      (run_busy),
       .o_reason        (reason),
       .o_state         (kon_state),
       .o_source        (source),
@@ -644,6 +648,7 @@ module nsn_top
       .i_load_done       (load_done),
       .i_load_ded        (load_ded),
       .o_read_start      (read_start),
+      .o_cmd_dropped     (cmd_dropped),
       .i_loaded          (rep_loaded),
       .i_chain_busy      (chain_busy),
       .i_part_awid     (i_part_awid),
@@ -721,6 +726,8 @@ module nsn_top
       .o_part_rvalid   (o_part_rvalid),
       .i_part_rready   (i_part_rready)
   );
+
+  assign o_busy = run_busy;
 
   // ==========================================================================
   // OTP fetch

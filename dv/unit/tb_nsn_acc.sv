@@ -49,6 +49,7 @@ module tb_nsn_acc;
   logic                         tap_abort;
   logic                         irq;
   logic                         busy;
+  logic                         run_busy;
   logic                         done;
   logic                         pass;
   reason_e                      reason;
@@ -93,6 +94,7 @@ module tb_nsn_acc;
   logic                         st_too_long;
   logic                         st_read_done;
   logic                         chain_busy;
+  logic                         cmd_dropped;
   mem_status_e [  MAX_MEMS-1:0] mem_status;
   mb_first_t                    first;
   logic        [APB_DATA_W-1:0] run_len;
@@ -140,6 +142,7 @@ module tb_nsn_acc;
       .o_tap_abort     (tap_abort),
       .o_irq           (irq),
       .i_busy          (busy),
+      .i_run_busy      (run_busy),
       .i_done          (done),
       .i_pass          (pass),
       .i_reason        (reason),
@@ -186,6 +189,7 @@ module tb_nsn_acc;
       .i_st_too_long   (st_too_long),
       .i_st_read_done  (st_read_done),
       .i_chain_busy    (chain_busy),
+      .i_cmd_dropped   (cmd_dropped),
       .i_mem_status    (mem_status),
       .i_first         (first),
       .i_run_len       (run_len),
@@ -857,6 +861,8 @@ module tb_nsn_acc;
     check_win();
   endtask
 
+  bit cmd_dropped_model;
+
   function automatic logic [31:0] mb_status_word();
     return (32'(st_loaded) << NSN_MB_STATUS_LOADED_SHIFT)
         | (32'(st_rep_ded) << NSN_MB_STATUS_REP_DED_SHIFT)
@@ -866,8 +872,26 @@ module tb_nsn_acc;
         | (32'(st_collar_idx) << NSN_MB_STATUS_COLLAR_IDX_SHIFT)
         | (32'(st_too_long) << NSN_MB_STATUS_TOO_LONG_SHIFT)
         | (32'(chain_busy) << NSN_MB_STATUS_CHAIN_BUSY_SHIFT)
-        | (32'(st_read_done) << NSN_MB_STATUS_READ_DONE_SHIFT);
+        | (32'(st_read_done) << NSN_MB_STATUS_READ_DONE_SHIFT)
+        | (32'(cmd_dropped_model) << NSN_MB_STATUS_CMD_DROPPED_SHIFT);
   endfunction
+
+  // The manager's dropped-command pulse, alone or in the access cycle of an
+  // APB write, which is the second cycle of the write task
+  task automatic pulse_cmd_dropped(input int unsigned delay = 1);
+    repeat (delay) @(negedge clk);
+    cmd_dropped = 1'b1;
+    @(negedge clk);
+    cmd_dropped = 1'b0;
+  endtask
+
+  task automatic write_with_drop(input logic [11:0] addr, input logic [31:0] data,
+                                 input logic [3:0] strb);
+    fork
+      write_ok(addr, data, strb);
+      pulse_cmd_dropped(2);
+    join
+  endtask
 
   function automatic logic [31:0] mem_status_word(input int unsigned reg_index);
     logic [31:0] word;
@@ -926,6 +950,9 @@ module tb_nsn_acc;
     desc_we        = 1'b0;
     desc_cfg       = '0;
     busy           = 1'b0;
+    run_busy       = 1'b0;
+    cmd_dropped    = 1'b0;
+    cmd_dropped_model = 1'b0;
     done           = 1'b0;
     pass           = 1'b0;
     reason         = RSN_NONE;
@@ -1461,10 +1488,46 @@ module tb_nsn_acc;
       w1c_seen = '0;
       write_ok(NSN_MB_STATUS_OFFSET, data, strobe);
       repeat (2) @(negedge clk);
-      want = strobe[0] ? (data & NSN_MB_STATUS_W1C_MASK) >> NSN_MB_STATUS_REP_DED_SHIFT : '0;
+      want = strobe[0] ? (data & NSN_MB_STATUS_W1C_MASK & 32'hFF) >> NSN_MB_STATUS_REP_DED_SHIFT
+                       : '0;
       check_eq(32'(w1c_seen), want, "o_status_w1c of an MB_STATUS write");
     end
     busy   = 1'b0;
+
+    // CMD_DROPPED is kept in the bank: set by the manager's pulse, cleared by
+    // a W1C with byte 1 strobed, and kept when a new drop meets the clear
+    read_expect(NSN_MB_STATUS_OFFSET, mb_status_word());
+    pulse_cmd_dropped();
+    cmd_dropped_model = 1'b1;
+    read_expect(NSN_MB_STATUS_OFFSET, mb_status_word());
+    write_ok(NSN_MB_STATUS_OFFSET, NSN_MB_STATUS_CMD_DROPPED_MASK, 4'b1101);
+    write_ok(NSN_MB_STATUS_OFFSET, ~NSN_MB_STATUS_CMD_DROPPED_MASK, 4'b1111);
+    read_expect(NSN_MB_STATUS_OFFSET, mb_status_word());
+    write_with_drop(NSN_MB_STATUS_OFFSET, NSN_MB_STATUS_CMD_DROPPED_MASK, 4'b0010);
+    read_expect(NSN_MB_STATUS_OFFSET, mb_status_word());
+    write_ok(NSN_MB_STATUS_OFFSET, NSN_MB_STATUS_CMD_DROPPED_MASK, 4'b0010);
+    cmd_dropped_model = 1'b0;
+    read_expect(NSN_MB_STATUS_OFFSET, mb_status_word());
+    write_with_drop(NSN_MB_STATUS_OFFSET, 32'h0000_0000, 4'b1111);
+    cmd_dropped_model = 1'b1;
+    read_expect(NSN_MB_STATUS_OFFSET, mb_status_word());
+
+    // The TAP aborts only a run or load command of its own. TRST* is held low
+    // in this testbench, so the abort output shows the ownership directly.
+    source   = SRC_TAP;
+    busy     = 1'b1;
+    run_busy = 1'b0;
+    repeat (2) @(negedge clk);
+    check(!tap_abort, "TAP reset aborts a readout or load outside a run after a TAP run");
+    run_busy = 1'b1;
+    #1;
+    check(tap_abort, "TAP reset does not abort a run or load command of the TAP");
+    source = SRC_APB;
+    #1;
+    check(!tap_abort, "TAP reset aborts an APB run");
+    @(negedge clk);
+    busy     = 1'b0;
+    run_busy = 1'b0;
 
     // STATUS.STATE carries the states of memory BIST, REASON its codes
     state  = 4'(NSN_STATE_MBIST);
@@ -1672,6 +1735,8 @@ module tb_nsn_acc;
     irq_enable_model = '0;
     reset_if_model();
     reset_mb_model();
+    cmd_dropped_model = 1'b0;
+    read_expect(NSN_MB_STATUS_OFFSET, mb_status_word());
     check_all_rw();
     check_if_rw();
     check_mb_rw();

@@ -123,6 +123,7 @@ module tb_nsn_kon_mb;
   logic                      loaded;
   logic                      read_start;
   logic                      chain_busy;
+  logic                      cmd_dropped;
 
   // partition port: one read held at the interconnect delays the drain
   logic                      part_arvalid;
@@ -268,6 +269,7 @@ module tb_nsn_kon_mb;
       .i_load_ded        (load_ded),
       .i_loaded          (loaded),
       .o_read_start      (read_start),
+      .o_cmd_dropped     (cmd_dropped),
       .i_chain_busy      (chain_busy),
       .i_part_awid       ('0),
       .i_part_awaddr     ('0),
@@ -744,6 +746,7 @@ module tb_nsn_kon_mb;
   int unsigned       n_done;
   int unsigned       n_pwr_req;
   int unsigned       n_if_disable;
+  int unsigned       n_dropped;
   bit                req_d;
   int                t_first_run_start;
 
@@ -817,6 +820,12 @@ module tb_nsn_kon_mb;
       end
       if (if_disable) begin
         n_if_disable++;
+      end
+      if (cmd_dropped) begin
+        n_dropped++;
+        if (!rep_load_cmd && !rep_read_cmd) begin
+          fail("dropped-command pulse without a command");
+        end
       end
       if (desc_done && !desc_done_d) begin
         t_desc_done = int'(cycles);
@@ -900,6 +909,7 @@ module tb_nsn_kon_mb;
     n_done            = 0;
     n_pwr_req         = 0;
     n_if_disable      = 0;
+    n_dropped         = 0;
     seq_starts        = 0;
     t_load_start      = -1;
     t_load_done       = -1;
@@ -1137,6 +1147,83 @@ module tb_nsn_kon_mb;
     if (t_first_run_start - t_giveup > 4) begin
       fail($sformatf("kept start at %0d, give-up at %0d", t_first_run_start, t_giveup));
     end
+  endtask
+
+  // ==========================================================================
+  // Commands that meet a start, an abort or a due load
+  // ==========================================================================
+  // A command is driven in the first cycle in which the synchronized pin reads
+  // high, which is the cycle of its rise at the manager.
+  task automatic dropped_command_cases();
+    begin_case("settle before the dropped commands");
+    wait_done();
+
+    begin_case("load command meets a rise of i_sm_start");
+    sm_start_pin <= 1'b1;
+    while (!sm_start) step();
+    pulse_load_cmd();
+    sm_start_pin <= 1'b0;
+    wait_done();
+    expect_verdict(RSN_NONE);
+    expect_count("dropped commands", n_dropped, 1);
+    expect_count("loads", n_load, 0);
+    expect_count("run starts", n_run_start, 1);
+    if (source != SRC_SM) begin
+      fail($sformatf("source %s after the start", source.name()));
+    end
+
+    begin_case("load command meets a rise of i_sm_abort");
+    sm_abort_pin <= 1'b1;
+    while (!sm_abort) step();
+    pulse_load_cmd();
+    sm_abort_pin <= 1'b0;
+    step(30);
+    expect_count("dropped commands", n_dropped, 1);
+    expect_count("run starts", n_run_start, 0);
+    expect_path("");
+    expect_verdict(RSN_NONE);
+
+    begin_case("readout meets a rise of i_sm_abort, no start kept");
+    sm_abort_pin <= 1'b1;
+    while (!sm_abort) step();
+    pulse_read_cmd();
+    sm_abort_pin <= 1'b0;
+    step(5);
+    expect_count("readouts", n_read, 1);
+    expect_count("dropped commands", n_dropped, 0);
+    step(read_len + 10);
+
+    begin_case("readout meets a rise of i_sm_start");
+    sm_start_pin <= 1'b1;
+    while (!sm_start) step();
+    pulse_read_cmd();
+    sm_start_pin <= 1'b0;
+    wait_done();
+    expect_verdict(RSN_NONE);
+    expect_count("dropped commands", n_dropped, 1);
+    expect_count("readouts", n_read, 0);
+    expect_count("run starts", n_run_start, 1);
+
+    begin_case("load command as the flag falls");
+    rep_reset();
+    pulse_load_cmd();
+    wait_done();
+    expect_path(" 9 7 6");
+    expect_count("dropped commands", n_dropped, 1);
+    expect_count("loads", n_load, 1);
+    expect_load_held(SRC_OTP);
+    expect_verdict(RSN_REP_LOAD);
+
+    begin_case("load command a cycle after the flag fell");
+    rep_reset();
+    step();
+    pulse_load_cmd();
+    wait_done();
+    expect_path(" 9 7 6");
+    expect_count("dropped commands", n_dropped, 1);
+    expect_count("loads", n_load, 1);
+    expect_load_held(SRC_OTP);
+    expect_verdict(RSN_REP_LOAD);
   endtask
 
   // ==========================================================================
@@ -1618,6 +1705,7 @@ module tb_nsn_kon_mb;
     expect_count("token requests", n_pwr_req, 0);
     expect_count("run starts", n_run_start, 1);
     expect_load_held(SRC_WINDOW);
+    expect_count("dropped commands", n_dropped, 0);
 
     begin_case("load command refused during a run and a session");
     seq_len = 300;
@@ -1634,6 +1722,7 @@ module tb_nsn_kon_mb;
     pulse_load_cmd();
     step(30);
     expect_count("loads", n_load, 0);
+    expect_count("dropped commands", n_dropped, 2);
     if_enable = 1'b0;
     step(150);
     gnt_never = 1'b0;
@@ -1652,6 +1741,7 @@ module tb_nsn_kon_mb;
     pulse_read_cmd();
     step(10);
     expect_count("readouts", n_read, 1);
+    expect_count("dropped commands", n_dropped, 0);
     if (!busy || state != 4'(ST_DONE)) begin
       fail("readout changed the state or left busy low");
     end
@@ -1659,6 +1749,7 @@ module tb_nsn_kon_mb;
     pulse_read_cmd();
     step(20);
     expect_count("readouts", n_read, 1);
+    expect_count("dropped commands", n_dropped, 1);
     if (n_run_start != 0) begin
       fail("start taken during the readout");
     end
@@ -1692,6 +1783,7 @@ module tb_nsn_kon_mb;
     reset_no_readout_case();
     expiry_entering_prst_case();
     giveup_before_load_case();
+    dropped_command_cases();
 
     if (errors != 0) begin
       $fatal(1, "FAIL tb_nsn_kon_mb: %0d errors", errors);

@@ -95,6 +95,7 @@ module tb_nsn_tap;
   logic       [APB_DATA_W-1:0] win_wdata;
   rep_rec_t   [  MAX_MEMS-1:0] win;
   logic                        chain_busy;
+  logic                        chain_hold;  // readout or load outside a run
 
   nsn_acc #(
       .IDCODE  (IDCODE),
@@ -133,7 +134,8 @@ module tb_nsn_tap;
       .o_tap_cfg_src   (tap_cfg_src),
       .o_tap_abort     (tap_abort),
       .o_irq           (irq),
-      .i_busy          (busy),
+      .i_busy          (busy || chain_hold),
+      .i_run_busy      (busy),
       .i_done          (done),
       .i_pass          (pass),
       .i_reason        (RSN_NONE),
@@ -180,6 +182,7 @@ module tb_nsn_tap;
       .i_st_too_long   (1'b0),
       .i_st_read_done  (1'b0),
       .i_chain_busy    (chain_busy),
+      .i_cmd_dropped   (1'b0),
       .i_mem_status    ('0),
       .i_first         ('0),
       .i_run_len       ('0),
@@ -636,6 +639,7 @@ module tb_nsn_tap;
     sm_start   = 1'b0;
     if_active  = 1'b0;
     chain_busy = 1'b0;
+    chain_hold = 1'b0;
     win        = '0;
     sig        = {$urandom, $urandom};
     // A real falling edge, so that a two-state start also sees TRST*
@@ -1180,6 +1184,38 @@ module tb_nsn_tap;
     trst_n = 1'b1;
     check(busy && tap_aborts == mark, "TRST* aborted an in-system run");
     wait_run_end();
+    jtag_idle(1);
+
+    // ------------------------------------------------------------------------
+    // A readout after a TAP run is not a run of the TAP
+    // ------------------------------------------------------------------------
+    set_ir(IR_ATE_CTRL);
+    jtag_idle(2);
+    ate_command(ATE_START, status);
+    check(busy && source == SRC_TAP, "TAP run before the readout");
+    wait_run_end();
+    @(negedge clk);
+    chain_hold = 1'b1;
+    ate_poll(status);
+    check(status[ATE_BUSY] && !status[ATE_TAP_RUN], "TAP_RUN set during a readout after a TAP run");
+    mark = tap_aborts;
+    ate_command(ATE_ABORT, status);
+    check(status[ATE_DONE] && !status[ATE_ERROR], "ATE abort during a readout");
+    check(tap_aborts == mark, "ATE abort acted on a readout after a TAP run");
+    #40ns;
+    trst_n = 1'b0;
+    wait_clk(20);
+    trst_n = 1'b1;
+    wait_clk(10);
+    check(tap_aborts == mark, "TRST* acted on a readout after a TAP run");
+    jtag_idle(1);
+    set_ir(IR_BYPASS);
+    jtag_reset_tms();
+    wait_clk(20);
+    check(tap_aborts == mark, "Test-Logic-Reset acted on a readout after a TAP run");
+    jtag_idle(1);
+    @(negedge clk);
+    chain_hold = 1'b0;
 
     repeat (10) @(negedge clk);
     if (errors != 0) begin
