@@ -564,6 +564,7 @@ module nsn_acc
       .o_load_apb      (mb_load_apb),
       .o_cmd_pending   (mb_cmd_pending),
       .i_session       (session_r),
+      .i_session_tap   (session_tap_r),
       .i_mb_desc_we    (i_mb_desc_we),
       .i_mb_desc_cfg   (i_mb_desc_cfg),
       .o_mb_cfg        (o_mb_cfg),

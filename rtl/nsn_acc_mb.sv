@@ -30,6 +30,7 @@ module nsn_acc_mb
     output logic                         o_load_apb,
     output logic                         o_cmd_pending,
     input  logic                         i_session,
+    input  logic                         i_session_tap,
     // MBIST configuration
     input  logic                         i_mb_desc_we,
     input  mb_cfg_t                      i_mb_desc_cfg,
@@ -171,8 +172,12 @@ module nsn_acc_mb
 
     assign o_hit[s]         = hit_mb_cfg_src[s] || hit_win_src[s] || hit_fixed_src[s];
     assign o_guarded[s]     = hit_mb_cfg_src[s] || hit_win_src[s] || hit_rep_ctrl_src[s];
-    assign o_cmd_err[s]     = load_req_src[s] && read_req_src[s];
   end
+
+  // A load command is a short run, so APB may not issue one in a session of
+  // the TAP. The TAP may issue one in an APB session, as it may start a run.
+  assign o_cmd_err[BANK_APB] = load_req_src[BANK_APB] && (read_req_src[BANK_APB] || i_session_tap);
+  assign o_cmd_err[BANK_TAP] = load_req_src[BANK_TAP] && read_req_src[BANK_TAP];
 
   // Access taken this cycle
   logic                    hit_mb_cfg;

@@ -1217,6 +1217,30 @@ module tb_nsn_tap;
     @(negedge clk);
     chain_hold = 1'b0;
 
+    // ------------------------------------------------------------------------
+    // Load commands and compression sessions
+    // ------------------------------------------------------------------------
+    set_ir(IR_ATE_CTRL);
+    jtag_idle(2);
+    ate_command(ATE_ENTER, status);
+    check(status[ATE_DONE] && !status[ATE_ERROR] && cfg.comp_mode, "TAP session for the load");
+    mark = load_cmds;
+    write_err(NSN_REP_CTRL_OFFSET, NSN_REP_CTRL_LOAD_MASK);
+    wait_clk(4);
+    check(load_cmds == mark, "APB load command taken in a session of the TAP");
+    ate_command(ATE_EXIT, status);
+    check(status[ATE_DONE] && !status[ATE_ERROR] && !cfg.comp_mode, "TAP session exit");
+    write_ok(NSN_REP_CTRL_OFFSET, NSN_REP_CTRL_LOAD_MASK);
+    wait_clk(4);
+    check(load_cmds == mark + 1, "APB load command refused after the TAP session");
+    write_ok(NSN_CTRL_OFFSET, NSN_CTRL_COMP_ENTER_MASK);
+    set_ir(IR_REG_ACCESS);
+    jtag_idle(2);
+    tap_write_ok(NSN_REP_CTRL_OFFSET, NSN_REP_CTRL_LOAD_MASK);
+    check(load_cmds == mark + 2, "TAP load command refused in an APB session");
+    write_ok(NSN_CTRL_OFFSET, NSN_CTRL_COMP_EXIT_MASK);
+    check(!cfg.comp_mode, "APB session exit");
+
     repeat (10) @(negedge clk);
     if (errors != 0) begin
       $fatal(1, "FAIL tb_nsn_tap: %0d errors", errors);
