@@ -2012,6 +2012,15 @@ run or an in-field session      PSLVERR (sections 12.1 and 15.12). A TAP
                                 ERROR and LOCKOUT (section 13.4), and a TAP
                                 write refused during a run of the TAP
                                 completes with ERROR.
+Abort of a load command         An abort that arrives while the fence drains
+(CTRL.ABORT, a rise of          ends the command without a load, so the
+i_sm_abort, or an ATE_CTRL      repair registers and LOADED are unchanged.
+abort, TRST* or TLR for a       An abort after the fence has closed is not
+command of the TAP)             acted on. The window is shifted and updated
+                                in full, LOADED is set and the partition
+                                reset is held for part_rst_cycles before the
+                                fence opens. In both cases o_done rises with
+                                the rails at fail and reason REP_LOAD.
 =============================== ==============================================
 
 15.14 Resets

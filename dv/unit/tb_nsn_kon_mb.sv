@@ -1227,6 +1227,79 @@ module tb_nsn_kon_mb;
   endtask
 
   // ==========================================================================
+  // Aborted load commands
+  // ==========================================================================
+  // Before the fence has closed the command ends without a load. Once the
+  // fence has closed the abort is not acted on, and the window is shifted
+  // and updated in full. Every verdict is a fail with reason REP_LOAD.
+  task automatic aborted_load_command_cases();
+    begin_case("load command aborted while the fence drains");
+    hold_read = 1'b1;
+    fork
+      send_read();
+    join_none
+    step(10);
+    pulse_load_cmd();
+    step(20);
+    if (state != 4'(ST_FENCE) || u_dut.fence_ack) begin
+      fail("fence closed before the abort");
+    end
+    pulse_reg_abort();
+    wait_done();
+    expect_path(" 1 6");
+    expect_count("loads", n_load, 0);
+    expect_verdict(RSN_REP_LOAD);
+    if (!loaded) begin
+      fail("flag cleared by an aborted load command");
+    end
+    hold_read = 1'b0;
+    step(40);
+
+    begin_case("load command aborted while the window shifts");
+    load_delay = 100;
+    pulse_load_cmd();
+    wait_state(ST_LOAD, 100);
+    step(20);
+    if (n_load != 1 || t_load_done >= 0) begin
+      fail("load not shifting at the abort");
+    end
+    pulse_reg_abort();
+    wait_done();
+    expect_path(" 1 9 5 6");
+    expect_count("loads", n_load, 1);
+    expect_load_held(SRC_WINDOW);
+    expect_verdict(RSN_REP_LOAD);
+    if (t_load_done - t_load_start < int'(load_delay)) begin
+      fail($sformatf("load ended %0d cycles after its start", t_load_done - t_load_start));
+    end
+
+    begin_case("load command under a held TAP abort while the window shifts");
+    load_delay = 100;
+    pulse_load_cmd();
+    wait_state(ST_LOAD, 100);
+    step(20);
+    tap_abort <= 1'b1;
+    wait_done();
+    tap_abort <= 1'b0;
+    expect_path(" 1 9 5 6");
+    expect_count("loads", n_load, 1);
+    expect_load_held(SRC_WINDOW);
+    expect_verdict(RSN_REP_LOAD);
+
+    begin_case("load command aborted in the hold after the load");
+    pulse_load_cmd();
+    wait_state(ST_PRST, 200);
+    step(2);
+    pulse_reg_abort();
+    wait_done();
+    expect_path(" 1 9 5 6");
+    expect_count("loads", n_load, 1);
+    expect_load_held(SRC_WINDOW);
+    expect_verdict(RSN_REP_LOAD);
+    expect_count("dropped commands", n_dropped, 0);
+  endtask
+
+  // ==========================================================================
   // Test sequence
   // ==========================================================================
   int unsigned k;
@@ -1784,6 +1857,7 @@ module tb_nsn_kon_mb;
     expiry_entering_prst_case();
     giveup_before_load_case();
     dropped_command_cases();
+    aborted_load_command_cases();
 
     if (errors != 0) begin
       $fatal(1, "FAIL tb_nsn_kon_mb: %0d errors", errors);
