@@ -526,7 +526,10 @@ as known issues in the README.
 -------------------------------
 
 The top-level lockout tests and the widened assertion testbench of the
-key-on bound found the three cases below after the RTL review.
+key-on bound found the first three cases below after the RTL review. The
+other four came from a reading of the key-on manager and the register bank
+against the updated run control and repair load sections of the
+specification.
 
 .. list-table::
    :header-rows: 1
@@ -571,3 +574,58 @@ key-on bound found the three cases below after the RTL review.
        ATE_CTRL start refused while the busy input is high, which the
        key-on manager also raises while the chain is held). No top-level
        test starts through the TAP during a readout.
+   * - R5-7
+     - After a TAP run, a readout or a repair load outside a run still
+       counted as a run of the TAP, because the register bank took the
+       TAP's ownership from the busy level, which also covers the chain.
+       An ATE_CTRL abort, TRST* or Test-Logic-Reset then reached the
+       key-on manager as an abort and cancelled a start kept from
+       i_sm_start or i_pwr_good, and ATE_CTRL read TAP_RUN set.
+     - medium
+     - The bank takes the ownership from the manager's run busy level,
+       which a run or load command sets and a readout or a load outside
+       a run does not (section 13.3 of the specification). The level and
+       STATUS.SOURCE change at the same edge when a run or load command of
+       the TAP starts and ends.
+     - ``unit-tb_nsn_acc`` (abort output under TRST* with the chain held
+       after a TAP run), ``unit-tb_nsn_tap`` (TAP_RUN, ATE_CTRL abort,
+       TRST* and Test-Logic-Reset during a readout after a TAP run)
+   * - R5-8
+     - A load or readout command that the register bank had answered
+       without error reaches the key-on manager one cycle later. A pin
+       start, an abort, a kept start or a due repair load in that cycle
+       made the manager drop it without a trace.
+     - medium
+     - The manager flags each command it does not carry out, and the bank
+       sets MB_STATUS.CMD_DROPPED, which a W1C or i_rst_n clears and a new
+       drop keeps set (section 15.12 of the specification). A block reset
+       cuts the command together with the flag, and the bank refuses a
+       command while in-field testing is enabled or the chain is busy, so
+       these cannot drop one.
+     - ``unit-tb_nsn_kon_mb`` (load command meeting a rise of i_sm_start
+       and of i_sm_abort, readout meeting a start, load command as the
+       loaded flag falls and one cycle later, no flag for a command carried
+       out, assertion ``a_cmd_fate``), ``unit-tb_nsn_acc`` (set, W1C with
+       and without the byte strobe, a drop in the cycle of the clear,
+       block reset)
+   * - R5-9
+     - During a compression session of the TAP, APB could issue a load
+       command, which is a short run, while CTRL.START was refused.
+     - low
+     - An APB write of REP_CTRL.LOAD answers PSLVERR during a session of
+       the TAP. A TAP load command during an APB session is taken, as an
+       ATE_CTRL start is (section 13.3 of the specification).
+     - ``unit-tb_nsn_tap`` (APB load command refused in a session of the
+       TAP and taken after it, TAP load command taken in an APB session)
+   * - R5-10
+     - The specification did not state what an aborted load command
+       leaves in the repair registers.
+     - low
+     - Section 15.13 of the specification now states the RTL's outcome.
+       An abort while the fence drains ends the command without a load,
+       and an abort after the fence has closed is not acted on, so the
+       window is loaded in full and the partition is never released with
+       a part-shifted chain. The verdict is fail with reason REP_LOAD.
+     - ``unit-tb_nsn_kon_mb`` (CTRL.ABORT while the fence drains, while
+       the window shifts and in the hold after the load, a TAP abort held
+       while the window shifts)
