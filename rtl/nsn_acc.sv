@@ -1143,6 +1143,10 @@ module nsn_acc
   ))
   else $error("nsn_acc: repair command passed on during a run or a chain operation");
 
+  a_no_apb_load_in_tap_session :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mb_load_apb |-> $past(!session_tap_r))
+  else $error("nsn_acc: APB load command passed on during a session of the TAP");
+
   a_session_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) session_tap_r |-> session_r)
   else $error("nsn_acc: TAP session flag without a session");
