@@ -593,21 +593,23 @@ specification.
    * - R5-8
      - A load or readout command that the register bank had answered
        without error reaches the key-on manager one cycle later. A pin
-       start, an abort, a kept start or a due repair load in that cycle
-       made the manager drop it without a trace.
+       start, a kept start or a due repair load in that cycle made the
+       manager drop the command without a trace, and so did an abort for a
+       load command, while a readout went ahead through an abort.
      - medium
      - The manager flags each command it does not carry out, and the bank
        sets MB_STATUS.CMD_DROPPED, which a W1C or i_rst_n clears and a new
-       drop keeps set (section 15.12 of the specification). A block reset
-       cuts the command together with the flag, and the bank refuses a
-       command while in-field testing is enabled or the chain is busy, so
-       these cannot drop one.
+       drop keeps set (section 15.12 of the specification). A readout that
+       meets an abort is dropped as a load command is, also when the abort
+       finds no run. A block reset cuts the command together with the
+       flag, and the bank refuses a command while in-field testing is
+       enabled or the chain is busy, so these cannot drop one.
      - ``unit-tb_nsn_kon_mb`` (load command meeting a rise of i_sm_start
-       and of i_sm_abort, readout meeting a start, load command as the
-       loaded flag falls and one cycle later, no flag for a command carried
-       out, assertion ``a_cmd_fate``), ``unit-tb_nsn_acc`` (set, W1C with
-       and without the byte strobe, a drop in the cycle of the clear,
-       block reset)
+       and of i_sm_abort, readout meeting a start and an abort, load
+       command as the loaded flag falls and one cycle later, no flag for a
+       command carried out, assertion ``a_cmd_fate``), ``unit-tb_nsn_acc``
+       (set, W1C with and without the byte strobe, a drop in the cycle of
+       the clear, block reset)
    * - R5-9
      - During a compression session of the TAP, APB could issue a load
        command, which is a short run, while CTRL.START was refused.

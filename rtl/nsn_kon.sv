@@ -791,9 +791,11 @@ module nsn_kon
     end
   end
 
-  // Readout between runs; a start or a load waits for the chain
-  assign read_go = i_rep_read_cmd && can_start && !start_req && !pend_r && !i_rep_load_cmd
-                   && !if_block;
+  // Readout between runs; a start or a load waits for the chain. A readout
+  // that meets an abort is dropped, as a load command is, even when the abort
+  // finds no run to end.
+  assign read_go = i_rep_read_cmd && can_start && !start_req && !pend_r && !abort_req
+                   && !i_rep_load_cmd && !if_block;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

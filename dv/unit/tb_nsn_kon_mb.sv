@@ -1188,10 +1188,11 @@ module tb_nsn_kon_mb;
     while (!sm_abort) step();
     pulse_read_cmd();
     sm_abort_pin <= 1'b0;
-    step(5);
-    expect_count("readouts", n_read, 1);
-    expect_count("dropped commands", n_dropped, 0);
-    step(read_len + 10);
+    step(30);
+    expect_count("readouts", n_read, 0);
+    expect_count("dropped commands", n_dropped, 1);
+    expect_count("run starts", n_run_start, 0);
+    expect_verdict(RSN_NONE);
 
     begin_case("readout meets a rise of i_sm_start");
     sm_start_pin <= 1'b1;
