@@ -74,6 +74,10 @@ module tb_jtag_bfm
   bit          cut = 1'b0;
   int unsigned dr_bits = 0;
 
+  // clocks spent in Pause-IR and entries into Exit2-IR, for the paused scan
+  int unsigned pause_ir_clocks = 0;
+  int unsigned exit2_ir_entries = 0;
+
   // time of the last falling edge, and events at two state entries
   longint      last_fall_ps = 0;
   event        e_update;
@@ -106,7 +110,13 @@ module tb_jtag_bfm
       if (state == SHIFT_DR) begin
         dr_bits++;
       end
+      if (state == PAUSE_IR) begin
+        pause_ir_clocks++;
+      end
       state = next_state(state, o_tms);
+      if (state == EXIT2_IR) begin
+        exit2_ir_entries++;
+      end
       if (state inside {UPDATE_DR, UPDATE_IR}) begin
         ->e_update;
       end
@@ -270,6 +280,53 @@ module tb_jtag_bfm
     seq_tms[n+:2] = 2'b01;
     run_sequence(n + 2);
     captured = seq_tdo[first+:4];
+  endtask
+
+  // As shift_ir, with a stop in Pause-IR for pause clocks after the first
+  // split bits. From Exit2-IR the scan shifts the rest and leaves through
+  // Exit1-IR, or with all four bits shifted goes straight to Update-IR.
+  task automatic shift_ir_paused(input logic [3:0] code, input int unsigned split,
+                                 input int unsigned pause, output logic [3:0] captured);
+    int unsigned n;
+    int unsigned bit_at[4];
+    if (split == 0 || split > 4 || pause == 0) begin
+      $fatal(1, "JTAG: paused IR scan with split %0d and pause %0d", split, pause);
+    end
+    cut              = 1'b0;
+    pause_ir_clocks  = 0;
+    exit2_ir_entries = 0;
+    n                = to_idle_bits();
+    seq_tms[n+:4]    = 4'b0011;
+    n += 4;
+    for (int unsigned b = 0; b < 4; b++) begin
+      if (b == split) begin
+        // Pause-IR with TMS low, then Exit2-IR and back to Shift-IR
+        n += pause;
+        seq_tms[n+:2] = 2'b01;
+        n += 2;
+      end
+      bit_at[b]  = n;
+      seq_tms[n] = (b == split - 1) || (b == 3);
+      seq_tdi[n] = code[b];
+      n++;
+    end
+    if (split == 4) begin
+      n += pause;
+      seq_tms[n+:2] = 2'b11;
+      n += 2;
+    end else begin
+      seq_tms[n] = 1'b1;
+      n++;
+    end
+    seq_tms[n] = 1'b0;
+    run_sequence(n + 1);
+    for (int unsigned b = 0; b < 4; b++) begin
+      captured[b] = seq_tdo[bit_at[b]];
+    end
+    if (state != RUN_TEST_IDLE || pause_ir_clocks != pause || exit2_ir_entries != 1) begin
+      tb_error($sformatf("JTAG: paused IR scan took %0d clocks in Pause-IR and %0d entries into Exit2-IR, ending in %s",
+                         pause_ir_clocks, exit2_ir_entries, state.name()));
+    end
   endtask
 
   task automatic load_ir(input logic [3:0] code);
