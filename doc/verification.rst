@@ -110,6 +110,16 @@ stale_otp               a stale OTP response after a block reset is dropped
 reset_midshift          block reset mid-shift, clock pulse widths, partition
                         reset, APB access right after the reset
 rails                   verdict rails in every state, start watchdog
+keep_recover            a block reset in test mode, then a start from
+                        i_sm_start, CTRL.START and i_pwr_good with autostart
+                        while STATUS.STATE reads RECOVER and the partition is
+                        still held: the start is taken and the run matches
+                        the model
+keep_seed_abort         CTRL.ABORT and i_sm_abort while the run waits in
+                        FENCE for its initial seed from an OTP with a
+                        latency of 300 cycles: reason ABORT, no token
+                        request, no test mode, PAT_DONE 0, then a run that
+                        matches the model
 runtime                 the requirement's key-on run, start to verdict
 mb_runtime              MBIST phase of the four fixture memories in two
                         groups with a verify pass over two of them: MB_CYCLES
@@ -137,6 +147,11 @@ fence_resp_toggle,
 fence_token_never,
 fence_soft_start,
 fence_result_clear
+tap_pause_ir            IR scans that stop in Pause-IR after 1 to 4 bits and
+                        return through Exit2-IR: the IR capture, BYPASS,
+                        IDCODE, a REG_ACCESS write and read, MISR_READ issued
+                        at the update against the model's signature after a
+                        run, and the ATE_CTRL status
 tap_idcode,             IDCODE, BYPASS, register access, MISR readout,
 tap_reg_access,         lockout, TAP-driven run, compression session, each
 tap_misr_read,          reset in mid-access, APB and TAP in one cycle
@@ -591,7 +606,31 @@ rep_rst_first_ce            a functional request in the first cycle after
                             o_rep_rst_n rises: the data written, the reload
                             from OTP before the partition is released and the
                             verdict REP_LOAD
+keep_read, keep_load        a start from i_sm_start and from i_pwr_good with
+                            autostart during a readout and during the repair
+                            load after an i_rep_rst_n pulse: the run starts
+                            after the last chain strobe, once, with the
+                            model's verdict and signatures
+keep_cancel                 CTRL.ABORT and a rise of i_sm_abort with a start
+                            kept in a readout and in a repair load: no run,
+                            token request or test mode, no verdict beyond
+                            the load's own REP_LOAD, then a run that matches
+                            the model
+keep_tap_abort              after a run of the TAP, an ATE_CTRL status
+                            command, an ATE_CTRL abort, Test-Logic-Reset and
+                            TRST* during a readout with a start from
+                            i_sm_start kept: the start stays kept and
+                            ATE_CTRL reads TAP_RUN 0
 =========================== ===================================================
+
+The kept-start tests place every start and abort from the pins: a readout
+from its first chain shift, a repair load from its first OTP read of the
+repair area or its first shift. An event counts as placed in the load or
+readout when the chain still strobes more than three cycles after it. The
+wait for the initial seed is in FENCE, because words 0 to 17 of the image
+are checked before the token is requested, and keep_seed_abort places its
+abort 20 cycles after the seed's high word is granted, with the partition
+held and no token request.
 
 4 Proofs
 ========

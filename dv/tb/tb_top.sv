@@ -1603,6 +1603,7 @@ module tb_top;
   `include "tb_tests_mb.svh"
   `include "tb_tests_cov.svh"
   `include "tb_tests_lock.svh"
+  `include "tb_tests_keep.svh"
 
   initial begin : main
     int unsigned     value;
@@ -1701,6 +1702,7 @@ module tb_top;
         if (!handled) run_tests_cov(test_name, handled);
         if (!handled) run_tests_mb(test_name, handled);
         if (!handled) run_tests_lock(test_name, handled);
+        if (!handled) run_tests_keep(test_name, handled);
         if (!handled) $fatal(1, "unknown test %s", test_name);
       end
     endcase
