@@ -244,13 +244,504 @@ task automatic test_lock_load_tap();
 endtask
 
 // ============================================================================
+// Chain, run and pin events
+// ============================================================================
+localparam int unsigned LOCK_MB_ST_CMD_DROPPED = 15;
+localparam int unsigned LOCK_PIN_START = 0;
+localparam int unsigned LOCK_PIN_ABORT = 1;
+localparam int unsigned LOCK_PIN_REP_RST = 2;
+localparam int unsigned LOCK_TAP_ABORT = 0;
+localparam int unsigned LOCK_TAP_TRST = 1;
+localparam int unsigned LOCK_TAP_TLR = 2;
+localparam int unsigned LOCK_RUN_LIMIT = 60_000;
+localparam int unsigned LOCK_SYNC_MARGIN = 4;
+
+// Edges are counted here, so that the write, the pins and the block's
+// outputs are compared on one count without a race against the main counter
+longint unsigned lock_cycle = 0;
+longint unsigned lock_write_edge = 0;
+logic            lock_write_err = 1'b0;
+longint unsigned lock_pin_edge = 0;
+longint unsigned lock_busy_edge = 0;
+int unsigned     lock_busy_rises = 0;
+int unsigned     lock_captures = 0;
+int unsigned     lock_updates = 0;
+logic            lock_busy_q = 1'b0;
+logic            lock_capture_q = 1'b0;
+logic            lock_update_q = 1'b0;
+
+always @(posedge clk) begin
+  lock_cycle++;
+  if (psel === 1'b1 && penable === 1'b1 && pready === 1'b1 && pwrite === 1'b1 &&
+      paddr == REG_REP_CTRL) begin
+    lock_write_edge = lock_cycle;
+    lock_write_err  = pslverr;
+  end
+  if (busy === 1'b1 && lock_busy_q !== 1'b1) begin
+    lock_busy_rises++;
+    lock_busy_edge = lock_cycle;
+  end
+  if (rep_capture === 1'b1 && lock_capture_q !== 1'b1) lock_captures++;
+  if (rep_update === 1'b1 && lock_update_q !== 1'b1) lock_updates++;
+  lock_busy_q    = busy;
+  lock_capture_q = rep_capture;
+  lock_update_q  = rep_update;
+end
+
+// Returns just after the edge numbered target, at the drive skew
+task automatic lock_wait_edge(input longint unsigned target);
+  do begin
+    @(posedge clk);
+    #(DRIVE_SKEW_PS);
+  end while (lock_cycle < target);
+endtask
+
+// One pin event that the block first samples at edge target
+task automatic lock_pin(input int unsigned which, input longint unsigned target);
+  lock_wait_edge(target - 1);
+  lock_pin_edge = lock_cycle + 1;
+  unique case (which)
+    LOCK_PIN_START:   sm_start = 1'b1;
+    LOCK_PIN_ABORT:   sm_abort = 1'b1;
+    default:          rep_rst_n = 1'b0;
+  endcase
+  wait_cycles(which == LOCK_PIN_REP_RST ? 4 : 6);
+  #(DRIVE_SKEW_PS);
+  sm_start  = 1'b0;
+  sm_abort  = 1'b0;
+  rep_rst_n = 1'b1;
+endtask
+
+// Waits until no run, load or readout is left: the block must read idle
+// at three polls 200 cycles apart
+task automatic lock_settle(input string what, input int unsigned limit);
+  logic        [31:0] status;
+  logic        [31:0] mb_status;
+  int unsigned        quiet;
+  quiet = 0;
+  for (int unsigned i = 0; i < limit / 200 && quiet < 3; i++) begin
+    wait_cycles(200);
+    tap_apb_read(REG_STATUS, status);
+    tap_apb_read(REG_MB_STATUS, mb_status);
+    if (busy === 1'b0 && part_rst_n === 1'b1 && status[ST_BUSY] == 1'b0 &&
+        mb_status[MB_ST_CHAIN_BUSY] == 1'b0) begin
+      quiet++;
+    end else begin
+      quiet = 0;
+    end
+  end
+  if (quiet < 3) fail($sformatf("block not idle within %0d cycles %s", limit, what));
+endtask
+
+// Waits for the next run to start and end. A verdict is counted only after
+// o_busy has risen, because a repair load outside a run is no run.
+task automatic lock_wait_run(input int unsigned busy_before, input int unsigned limit,
+                             output bit got);
+  int unsigned     done_before;
+  longint unsigned done_cycle;
+  got = 1'b0;
+  for (int unsigned i = 0; i < limit && lock_busy_rises == busy_before; i++) @(posedge clk);
+  if (lock_busy_rises == busy_before) return;
+  done_before = (done === 1'b1) ? done_rises - 1 : done_rises;
+  wait_verdict_within(done_before, limit, done_cycle, got);
+endtask
+
+task automatic lock_clear_dropped(input string what);
+  logic [31:0] mb_status;
+  tap_apb_write(REG_MB_STATUS, 32'h1 << LOCK_MB_ST_CMD_DROPPED);
+  tap_apb_read(REG_MB_STATUS, mb_status);
+  expect_eq($sformatf("MB_STATUS.CMD_DROPPED after its W1C %s", what),
+            64'(mb_status[LOCK_MB_ST_CMD_DROPPED]), 64'(0));
+endtask
+
+task automatic lock_expect_source(input string what, input logic [1:0] source);
+  logic [31:0] status;
+  tap_apb_read(REG_STATUS, status);
+  expect_eq($sformatf("STATUS.SOURCE %s", what), 64'(status[ST_SOURCE_LSB+:2]), 64'(source));
+endtask
+
+task automatic lock_expect_id(input string what);
+  logic [31:0] value;
+  tap_read_ok(REG_ID, value);
+  expect_eq($sformatf("ID read through the TAP after the %s", what), 64'(value),
+            64'(IDCODE_VAL));
+endtask
+
+// ============================================================================
+// TAP abort and resets while a start is kept
+// ============================================================================
+// The readout or the repair load after a TAP run belongs to no side, so
+// neither an ATE_CTRL abort nor a TAP reset may touch a start of i_sm_start
+// or i_pwr_good kept during it. The TAP action must reach the block before
+// the kept run starts, or the case tests nothing.
+task automatic lock_kept_start(input int unsigned action, input bit readout,
+                               input logic [1:0] source);
+  string           what;
+  int unsigned     busy_before;
+  longint unsigned tap_edge;
+  bit              got;
+  logic [ 7:0]     ate;
+  logic [31:0]     status;
+  logic [31:0]     mb_status;
+  logic [127:0]    out;
+
+  what = $sformatf("%s in a %s with a start of %s kept", action == LOCK_TAP_ABORT ?
+                   "ATE_CTRL abort" : action == LOCK_TAP_TRST ? "TRST*" : "Test-Logic-Reset",
+                   readout ? "readout" : "repair load outside a run",
+                   source == SOURCE_PWR_GOOD ? "i_pwr_good" : "i_sm_start");
+
+  // a TAP run first, so STATUS.SOURCE names the TAP
+  lock_run(TAP_SOURCE_TAP);
+  lock_expect_source($sformatf("before the %s", what), TAP_SOURCE_TAP);
+  if (action == LOCK_TAP_ABORT) u_jtag.load_ir(TAP_IR_ATE);
+  stim_case   = (stim_path[0] != "") ? 0 : -1;
+  busy_before = lock_busy_rises;
+
+  // chain operation
+  if (readout) begin
+    tap_apb_write(REG_REP_CTRL, 32'h1 << REP_CTRL_READ);
+  end else begin
+    @(posedge clk);
+    #(DRIVE_SKEW_PS);
+    rep_rst_n = 1'b0;
+    wait_cycles(4);
+    #(DRIVE_SKEW_PS);
+    rep_rst_n = 1'b1;
+  end
+  for (int i = 0; i < 100; i++) begin
+    tap_apb_read(REG_STATUS, status);
+    if (status[ST_BUSY] === 1'b1) break;
+  end
+  if (status[ST_BUSY] !== 1'b1 || busy !== 1'b0) begin
+    fail($sformatf("chain not held before the start pin for the %s (STATUS 0x%08h, o_busy %b)",
+                   what, status, busy));
+  end
+
+  // start kept, then the TAP action
+  if (source == SOURCE_PWR_GOOD) begin
+    @(posedge clk);
+    #(DRIVE_SKEW_PS);
+    pwr_good = 1'b1;
+  end else begin
+    drive_pin_pulse(0, 6);
+  end
+  unique case (action)
+    LOCK_TAP_ABORT: begin
+      u_jtag.shift_dr(128'(1 << TAP_ATE_ABORT), TAP_ATE_LEN, out);
+      tap_edge = lock_cycle;
+      u_jtag.idle(2);
+      u_jtag.shift_dr(128'(0), TAP_ATE_LEN, out);
+      ate = out[7:0];
+      expect_eq($sformatf("%s: DONE", what), 64'(ate[TAP_ATE_DONE]), 64'(1));
+      expect_eq($sformatf("%s: TAP_RUN", what), 64'(ate[TAP_ATE_TAP_RUN]), 64'(0));
+    end
+    LOCK_TAP_TRST: begin
+      u_jtag.reset_trst(2 * TCK_PERIOD_PS);
+      tap_edge = lock_cycle;
+    end
+    default: begin
+      u_jtag.reset_tms();
+      tap_edge = lock_cycle;
+    end
+  endcase
+
+  // kept start runs to the model's verdict
+  lock_wait_run(busy_before, LOCK_RUN_LIMIT, got);
+  if (!got) begin
+    fail($sformatf("no verdict after the %s", what));
+    lock_settle($sformatf("after the %s", what), LOCK_RUN_LIMIT);
+    lock_pwr_good_low();
+    return;
+  end
+  $display("RESULT: %s: TAP action at edge %0d, kept run started at edge %0d", what, tap_edge,
+           lock_busy_edge);
+  if (lock_busy_edge < tap_edge + LOCK_SYNC_MARGIN) begin
+    fail($sformatf("%s reached the block after the kept run had started", what));
+  end
+  expect_eq($sformatf("runs after the %s", what), 64'(lock_busy_rises - busy_before), 64'(1));
+  tap_check_run(0, source);
+  wait_part_out_of_reset(2000);
+  tap_apb_read(REG_MB_STATUS, mb_status);
+  if (readout) begin
+    expect_eq($sformatf("MB_STATUS.READ_DONE after the %s", what),
+              64'(mb_status[MB_ST_READ_DONE]), 64'(1));
+  end else begin
+    expect_eq($sformatf("MB_STATUS.LOADED after the %s", what), 64'(mb_status[MB_ST_LOADED]),
+              64'(1));
+  end
+
+  // the TAP still serves an access afterwards
+  lock_expect_id(what);
+  lock_pwr_good_low();
+endtask
+
+// Power good falls and is sampled low, so that its next rise is a start
+task automatic lock_pwr_good_low();
+  @(posedge clk);
+  #(DRIVE_SKEW_PS);
+  pwr_good = 1'b0;
+  wait_cycles(8);
+endtask
+
+task automatic test_lock_tap_abort(input bit readout);
+  lock_kept_start(LOCK_TAP_ABORT, readout, SOURCE_SM);
+  lock_kept_start(LOCK_TAP_TRST, readout, SOURCE_SM);
+  lock_kept_start(LOCK_TAP_TLR, readout, SOURCE_SM);
+endtask
+
+// With i_autostart strapped, the partition stays in reset until a first
+// run from i_pwr_good
+task automatic test_lock_tap_abort_pwr();
+  longint unsigned cycles;
+  otp_run(0, SOURCE_PWR_GOOD, cycles);
+  wait_part_out_of_reset(2000);
+  lock_pwr_good_low();
+  lock_kept_start(LOCK_TAP_ABORT, 1'b0, SOURCE_PWR_GOOD);
+  lock_kept_start(LOCK_TAP_TRST, 1'b0, SOURCE_PWR_GOOD);
+  lock_kept_start(LOCK_TAP_TLR, 1'b0, SOURCE_PWR_GOOD);
+endtask
+
+// ============================================================================
+// Dropped repair commands
+// ============================================================================
+// A REP_CTRL command is written while a pin event rises, with the pin's
+// first sampled edge swept from 8 edges before to 8 edges after the edge
+// that completes the write. An accepted command is either carried out or
+// dropped with MB_STATUS.CMD_DROPPED set. A write refused with PSLVERR is
+// allowed only when the pin came first and has made the block busy.
+//
+// What happens to the pin event:
+//   start   a readout keeps the start, so it always runs. A load command is
+//           a short run, so a start that reaches it is ignored (start
+//           sources, key-on run), and a dropped load leaves the start to run.
+//   abort   no run is in progress and no start is kept, so it does nothing.
+//           An abort of a load command still ends it with reason REP_LOAD.
+//   reset   the repair load that falls due runs outside a run, ahead of a
+//           dropped command, or after a carried one.
+localparam int LOCK_SWEEP_FIRST = -8;
+localparam int LOCK_SWEEP_LAST = 8;
+localparam int unsigned LOCK_WRITE_DELAY = 12;
+
+task automatic lock_drop_round(input int unsigned which, input bit load, input int offset,
+                               inout int unsigned drops);
+  string           what;
+  int unsigned     busy_before;
+  int unsigned     captures_before;
+  int unsigned     reads_before;
+  int unsigned     runs;
+  longint unsigned base;
+  longint unsigned write_edge;
+  longint          pin_edge;
+  logic            slverr;
+  logic [31:0]     status;
+  logic [31:0]     mb_status;
+  bit              carried;
+  bit              dropped;
+  bit              start_runs;
+
+  what = $sformatf("%s with the %s pin at offset %0d", load ? "REP_CTRL.LOAD" : "REP_CTRL.READ",
+                   which == LOCK_PIN_START ? "i_sm_start" :
+                   which == LOCK_PIN_ABORT ? "i_sm_abort" : "i_rep_rst_n", offset);
+  // A round that left the flag clear has failed already. A run then loads
+  // the repairs again, so that the next round starts from the same state.
+  tap_apb_read(REG_MB_STATUS, mb_status);
+  if (mb_status[MB_ST_LOADED] !== 1'b1) begin
+    lock_run(SOURCE_APB);
+    tap_apb_read(REG_MB_STATUS, mb_status);
+    expect_eq($sformatf("MB_STATUS.LOADED after the run before %s", what),
+              64'(mb_status[MB_ST_LOADED]), 64'(1));
+  end
+
+  stim_case       = (stim_path[0] != "") ? 0 : -1;
+  busy_before     = lock_busy_rises;
+  captures_before = lock_captures;
+  reads_before    = mb_rep_reads;
+
+  // the write completes at base + LOCK_WRITE_DELAY + 3: setup, access, PREADY
+  lock_wait_edge(lock_cycle + 1);
+  base       = lock_cycle;
+  write_edge = base + LOCK_WRITE_DELAY + 3;
+  pin_edge   = longint'(write_edge) + longint'(offset);
+  fork
+    begin
+      lock_wait_edge(base + LOCK_WRITE_DELAY);
+      tap_apb_write_err(REG_REP_CTRL, 32'h1 << (load ? REP_CTRL_LOAD : REP_CTRL_READ), slverr);
+    end
+    lock_pin(which, longint'(pin_edge));
+  join
+  if (lock_write_edge != write_edge || longint'(lock_pin_edge) != pin_edge) begin
+    fail($sformatf("%s: write at edge %0d, pin at edge %0d, planned %0d and %0d", what,
+                   lock_write_edge, lock_pin_edge, write_edge, pin_edge));
+  end
+
+  lock_settle($sformatf("after %s", what), 2 * LOCK_RUN_LIMIT);
+  runs = lock_busy_rises - busy_before;
+  tap_apb_read(REG_STATUS, status);
+  tap_apb_read(REG_MB_STATUS, mb_status);
+  dropped = mb_status[LOCK_MB_ST_CMD_DROPPED];
+  if (load) carried = runs != 0 && status[ST_SOURCE_LSB+:2] == SOURCE_APB;
+  else carried = lock_captures != captures_before;
+  $display("RESULT: %s: %s, %0d runs, STATUS 0x%08h, MB_STATUS 0x%08h", what,
+           slverr ? "refused" : carried ? "carried out" : dropped ? "dropped" : "lost", runs,
+           status, mb_status);
+
+  // command outcome
+  if (slverr) begin
+    if (which == LOCK_PIN_ABORT || offset > 0) fail($sformatf("%s: write refused", what));
+    if (carried || dropped) fail($sformatf("%s: refused write still acted", what));
+  end else if (carried && dropped) begin
+    fail($sformatf("%s: command carried out and reported dropped", what));
+  end else if (!carried && !dropped) begin
+    fail($sformatf("%s: command neither carried out nor reported dropped", what));
+  end
+  if (dropped) drops++;
+
+  // pin outcome
+  start_runs = which == LOCK_PIN_START && !(load && carried);
+  if (load && carried) begin
+    expect_eq($sformatf("runs after %s", what), 64'(runs), 64'(1));
+    expect_eq($sformatf("rails after %s", what), 64'({pass_rail, fail_rail}), 64'(RAILS_FAIL));
+    expect_eq($sformatf("o_done after %s", what), 64'(done), 64'(1));
+    expect_eq($sformatf("STATUS.REASON after %s", what), 64'(status[ST_REASON_LSB+:4]),
+              64'(REASON_REP_LOAD));
+  end else if (start_runs) begin
+    expect_eq($sformatf("runs after %s", what), 64'(runs), 64'(1));
+    tap_check_run(0, SOURCE_SM);
+  end else begin
+    expect_eq($sformatf("runs after %s", what), 64'(runs), 64'(0));
+  end
+  if (!load && carried && which != LOCK_PIN_REP_RST) begin
+    expect_eq($sformatf("MB_STATUS.READ_DONE after %s", what),
+              64'(mb_status[MB_ST_READ_DONE]), 64'(1));
+  end
+
+  // The flag cleared by i_rep_rst_n is set again only by one load of the
+  // records from OTP, also when a load command was under way. A load
+  // command itself reads no OTP.
+  expect_eq($sformatf("repair-area reads of OTP after %s", what), 64'(mb_rep_reads - reads_before),
+            64'(which == LOCK_PIN_REP_RST ? 2 * NUM_MEMS : 0));
+  if (which == LOCK_PIN_REP_RST) begin
+    expect_eq($sformatf("MB_STATUS.LOADED after %s", what), 64'(mb_status[MB_ST_LOADED]),
+              64'(1));
+    expect_eq($sformatf("rails after %s", what), 64'({pass_rail, fail_rail}), 64'(RAILS_FAIL));
+    expect_eq($sformatf("STATUS.REASON after %s", what), 64'(status[ST_REASON_LSB+:4]),
+              64'(REASON_REP_LOAD));
+  end
+
+  if (dropped) lock_clear_dropped($sformatf("after %s", what));
+endtask
+
+task automatic test_lock_cmd_drop(input int unsigned which);
+  int unsigned drops;
+  string       pin;
+  pin = which == LOCK_PIN_START ? "i_sm_start" : which == LOCK_PIN_ABORT ? "i_sm_abort" :
+        "i_rep_rst_n";
+
+  // a passing run first, so the partition runs with the repairs loaded
+  lock_run(SOURCE_APB);
+  lock_clear_dropped("before the sweeps");
+
+  for (int command = 0; command < 2; command++) begin
+    drops = 0;
+    for (int offset = LOCK_SWEEP_FIRST; offset <= LOCK_SWEEP_LAST; offset++) begin
+      lock_drop_round(which, command == 0, offset, drops);
+    end
+    $display("RESULT: %s sweep of %s: %0d of %0d offsets dropped the command",
+             command == 0 ? "REP_CTRL.LOAD" : "REP_CTRL.READ", pin, drops,
+             LOCK_SWEEP_LAST - LOCK_SWEEP_FIRST + 1);
+    if (drops == 0) begin
+      fail($sformatf("no offset of the %s sweep of %s dropped the command",
+                     command == 0 ? "REP_CTRL.LOAD" : "REP_CTRL.READ", pin));
+    end
+  end
+endtask
+
+// ============================================================================
+// Load commands in compression sessions
+// ============================================================================
+// An APB load command is refused in a session of the TAP, as CTRL.START
+// is. A TAP load command in a session of APB is taken, as an ATE_CTRL
+// start is.
+task automatic test_lock_load_session();
+  int unsigned     busy_before;
+  int unsigned     done_before;
+  int unsigned     updates_before;
+  bit              got;
+  longint unsigned done_cycle;
+  logic [ 7:0]     ate;
+  logic [31:0]     status_before;
+  logic [31:0]     mb_before;
+  logic [31:0]     value;
+  logic [42:0]     result;
+  logic            slverr;
+
+  lock_run(SOURCE_APB);
+
+  // session of the TAP: the APB load is refused and changes nothing
+  tap_ate(4'(1 << TAP_ATE_COMP_ENTER), ate);
+  expect_eq("ATE_CTRL COMP_ENTER: ERROR", 64'(ate[TAP_ATE_ERROR]), 64'(0));
+  tap_expect_session("in the TAP session", 1'b1);
+  tap_apb_read(REG_STATUS, status_before);
+  tap_apb_read(REG_MB_STATUS, mb_before);
+  busy_before    = lock_busy_rises;
+  done_before    = done_rises;
+  updates_before = lock_updates;
+  tap_apb_write_err(REG_REP_CTRL, 32'h1 << REP_CTRL_LOAD, slverr);
+  expect_eq("PSLVERR of REP_CTRL.LOAD in a TAP session", 64'(slverr), 64'(1));
+  wait_cycles(3000);
+  expect_eq("runs after the refused load", 64'(lock_busy_rises - busy_before), 64'(0));
+  expect_eq("verdicts after the refused load", 64'(done_rises - done_before), 64'(0));
+  expect_eq("repair updates after the refused load", 64'(lock_updates - updates_before), 64'(0));
+  tap_apb_read(REG_STATUS, value);
+  expect_eq("STATUS after the refused load", 64'(value), 64'(status_before));
+  tap_apb_read(REG_MB_STATUS, value);
+  expect_eq("MB_STATUS after the refused load", 64'(value), 64'(mb_before));
+  tap_ate(4'(1 << TAP_ATE_COMP_EXIT), ate);
+  expect_eq("ATE_CTRL COMP_EXIT: ERROR", 64'(ate[TAP_ATE_ERROR]), 64'(0));
+  tap_expect_session("after the TAP session", 1'b0);
+
+  // session of APB: the TAP load is taken
+  tap_apb_write_err(REG_CTRL, 32'h1 << TAP_CTRL_COMP_ENTER, slverr);
+  expect_eq("PSLVERR of CTRL.COMP_ENTER", 64'(slverr), 64'(0));
+  tap_expect_session("in the APB session", 1'b1);
+  busy_before = lock_busy_rises;
+  tap_reg(1'b1, REG_REP_CTRL, 32'h1 << REP_CTRL_LOAD, result);
+  tap_expect_reg("TAP write of REP_CTRL.LOAD in an APB session", result, 1'b0, 1'b0);
+  lock_wait_run(busy_before, LOCK_RUN_LIMIT, got);
+  if (!got) begin
+    fail("TAP load command in an APB session gave no verdict");
+  end else begin
+    expect_eq("o_done after the TAP load in an APB session", 64'(done), 64'(1));
+    expect_eq("rails after the TAP load in an APB session", 64'({pass_rail, fail_rail}),
+              64'(RAILS_FAIL));
+    tap_apb_read(REG_STATUS, value);
+    expect_eq("STATUS.REASON after the TAP load in an APB session",
+              64'(value[ST_REASON_LSB+:4]), 64'(REASON_REP_LOAD));
+    expect_eq("STATUS.SOURCE after the TAP load in an APB session",
+              64'(value[ST_SOURCE_LSB+:2]), 64'(TAP_SOURCE_TAP));
+  end
+  wait_part_out_of_reset(2000);
+  tap_expect_session("after the TAP load", 1'b1);
+  tap_apb_write_err(REG_CTRL, 32'h1 << TAP_CTRL_COMP_EXIT, slverr);
+  expect_eq("PSLVERR of CTRL.COMP_EXIT", 64'(slverr), 64'(0));
+  tap_expect_session("after the APB session", 1'b0);
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic run_tests_lock(input string name, output bit handled);
   handled = 1'b1;
   unique case (name)
-    "lock_load_apb": test_lock_load_apb();
-    "lock_load_tap": test_lock_load_tap();
-    default:         handled = 1'b0;
+    "lock_load_apb":        test_lock_load_apb();
+    "lock_load_tap":        test_lock_load_tap();
+    "lock_tap_abort_read":  test_lock_tap_abort(1'b1);
+    "lock_tap_abort_load":  test_lock_tap_abort(1'b0);
+    "lock_tap_abort_pwr":   test_lock_tap_abort_pwr();
+    "lock_cmd_drop_start":  test_lock_cmd_drop(LOCK_PIN_START);
+    "lock_cmd_drop_abort":  test_lock_cmd_drop(LOCK_PIN_ABORT);
+    "lock_cmd_drop_reset":  test_lock_cmd_drop(LOCK_PIN_REP_RST);
+    "lock_load_session":    test_lock_load_session();
+    default:                handled = 1'b0;
   endcase
 endtask

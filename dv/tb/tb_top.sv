@@ -1651,7 +1651,7 @@ module tb_top;
     if ($value$plusargs("ADC_X=%d", value)) begin
       adc_x = (value != 0);
     end
-    autostart = (test_name == "pwrgood_vs_sm");
+    autostart = (test_name == "pwrgood_vs_sm" || test_name == "lock_tap_abort_pwr");
 
     for (int c = 0; c < MAX_CASES; c++) begin
       if (exp_path[c] != "") begin
