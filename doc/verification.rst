@@ -169,6 +169,22 @@ lock_load_tap           of the other side and after one of its own. The TAP
                         start writes are refused as in a run, and
                         STATUS.SOURCE read through APB and the TAP after the
                         command gives its side (2 for APB, 3 for the TAP)
+lock_load_session       an APB load command in a compression session of the
+                        TAP is refused with PSLVERR and changes nothing, a
+                        TAP load command in an APB session is taken
+lock_tap_abort_read,    after a TAP run, an ATE_CTRL abort, TRST* and
+lock_tap_abort_load,    Test-Logic-Reset reach the block while a readout or
+lock_tap_abort_pwr      a repair load from i_rep_rst_n holds a start of
+                        i_sm_start or i_pwr_good. The kept start runs to
+                        the model's verdict, and ATE_CTRL TAP_RUN reads 0
+lock_cmd_drop_start,    REP_CTRL.LOAD and REP_CTRL.READ written with a rise
+lock_cmd_drop_abort,    of i_sm_start, of i_sm_abort or a pulse of
+lock_cmd_drop_reset     i_rep_rst_n placed from 8 edges before to 8 edges
+                        after the write. Every accepted command is carried
+                        out or dropped with MB_STATUS.CMD_DROPPED, never
+                        both, at least one offset drops it, CMD_DROPPED
+                        clears by W1C, and a start that is not ignored runs
+                        to the model's verdict
 comp_cube, comp_apb,    compression entry, solved cubes at the chain inputs,
 comp_faults,            tester outputs with failing and X chains, mask codes,
 comp_masks, mask_swap,  mask records at their patterns, double-bit error in a
