@@ -112,6 +112,7 @@ module nsn_kon
     input logic i_load_done,
     input logic i_load_ded,
     input logic i_loaded,
+    input logic i_rep_rst_n,  // synchronized repair reset
     output logic o_read_start,
     input logic i_chain_busy,
     output logic o_run_busy,  // a run or load command, for the pin and the TAP
@@ -293,6 +294,10 @@ module nsn_kon
   // repair state, see Repair loads
   logic                     loaded_prev_r;
   logic                     armed_r;
+  logic                     rep_rst_prev_r;
+  logic                     rep_rst_rise;
+  logic                     fuse_due_r;
+  logic                     fuse_end;
   logic                     need_load;
   logic                     lost_go;
   logic                     load_due;
@@ -713,10 +718,19 @@ module nsn_kon
   // ==========================================================================
   // A repair register changes only with the partition held in reset, so
   // every load waits in LOAD for the fence acknowledge with test mode off.
-  // A clear flag asks for another load only once the flag has been seen
-  // set, or a run has started, since the last load. A repair reset held low
-  // therefore loads once and not in a loop.
-  assign need_load     = !i_loaded && armed_r;
+  // After a load another is asked for only once the flag has been seen set,
+  // a run has started or the repair reset has been released. A repair reset
+  // held low therefore does not load in a loop.
+  //
+  // A repair reset also leaves a load from OTP due, because the window load
+  // of a load command sets the flag without the fused repair. Any other
+  // load of the manager's own meets it, and so does the setup load of an
+  // MBIST phase, which follows REP_SRC.
+  assign rep_rst_rise  = i_rep_rst_n && !rep_rst_prev_r;
+  assign fuse_end      = (load_end && (load_kind_r != LOAD_CMD))
+                         || ((state_r == KON_MBIST) && i_phase_done
+                             && (rep_src_value(i_mb_cfg.rep_src) != REP_SRC_CURRENT));
+  assign need_load     = (!i_loaded || fuse_due_r) && armed_r;
   assign chain_hold    = read_start_r || i_chain_busy;
   assign lost_go       = ((state_r == KON_IDLE) || (state_r == KON_DONE)) && need_load
                          && !fence_ack && !if_part_hold;
@@ -739,25 +753,34 @@ module nsn_kon
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      loaded_prev_r <= 1'b0;
-      armed_r       <= 1'b1;
-      load_kind_r   <= LOAD_REST;
-      load_issued_r <= 1'b0;
-      load_start_r  <= 1'b0;
-      load_src_r    <= LOAD_SRC_OTP;
-      giveup_sent_r <= 1'b0;
-      giveup_r      <= 1'b0;
-      load_left_r   <= '0;
-      lost_end_r    <= 1'b0;
+      loaded_prev_r  <= 1'b0;
+      rep_rst_prev_r <= 1'b1;
+      armed_r        <= 1'b1;
+      fuse_due_r     <= 1'b0;
+      load_kind_r    <= LOAD_REST;
+      load_issued_r  <= 1'b0;
+      load_start_r   <= 1'b0;
+      load_src_r     <= LOAD_SRC_OTP;
+      giveup_sent_r  <= 1'b0;
+      giveup_r       <= 1'b0;
+      load_left_r    <= '0;
+      lost_end_r     <= 1'b0;
     end else begin
-      loaded_prev_r <= i_loaded;
-      load_start_r  <= load_go;
-      giveup_r      <= giveup_evt;
+      loaded_prev_r  <= i_loaded;
+      rep_rst_prev_r <= i_rep_rst_n;
+      load_start_r   <= load_go;
+      giveup_r       <= giveup_evt;
 
       if (load_go) begin
         armed_r <= 1'b0;
-      end else if (i_loaded || run_accept) begin
+      end else if (i_loaded || run_accept || rep_rst_rise) begin
         armed_r <= 1'b1;
+      end
+
+      if (!i_rep_rst_n) begin
+        fuse_due_r <= 1'b1;
+      end else if (fuse_end) begin
+        fuse_due_r <= 1'b0;
       end
 
       if (enter_load) begin

@@ -650,6 +650,7 @@ module nsn_top
       .o_read_start      (read_start),
       .o_cmd_dropped     (cmd_dropped),
       .i_loaded          (rep_loaded),
+      .i_rep_rst_n       (rep_rst_n),
       .i_chain_busy      (chain_busy),
       .i_part_awid     (i_part_awid),
       .i_part_awaddr   (i_part_awaddr),

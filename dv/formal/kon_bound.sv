@@ -61,6 +61,7 @@ module kon_bound
     input logic              load_done,
     input logic              load_ded,
     input logic              loaded,
+    input logic              rep_rst_n,
     input logic              chain_busy
 );
 
@@ -201,6 +202,7 @@ module kon_bound
       .i_load_done       (load_done),
       .i_load_ded        (load_ded),
       .i_loaded          (loaded),
+      .i_rep_rst_n       (rep_rst_n),
       .o_read_start      (),
       .i_chain_busy      (chain_busy),
       .i_part_awid     (1'b0),

@@ -102,6 +102,7 @@ module tb_kon_bound_sva;
   logic              load_done;
   logic              load_ded;
   logic              loaded;
+  logic              rep_rst_n;
   logic              read_start;
   logic              chain_busy;
 
@@ -205,6 +206,7 @@ module tb_kon_bound_sva;
       .i_load_done       (load_done),
       .i_load_ded        (load_ded),
       .i_loaded          (loaded),
+      .i_rep_rst_n       (rep_rst_n),
       .o_read_start      (read_start),
       .i_chain_busy      (chain_busy),
       .i_part_awid     (1'b0),
@@ -305,6 +307,7 @@ module tb_kon_bound_sva;
   int unsigned run_loads = 0;
   int unsigned out_quits = 0;
   int unsigned cmd_verdicts = 0;
+  int unsigned rep_rst_left;
   logic        len_busy_r;
   logic        phase_busy_r;
   logic        load_busy_r;
@@ -386,9 +389,10 @@ module tb_kon_bound_sva;
   // The run length check, the phase and the loads answer after a random
   // wait, late or never. A load sets the loaded flag when it finishes or is
   // given up, a readout holds the chain for a few cycles, and the flag falls
-  // at random as on a repair reset. A give-up sets the flag also when no
-  // load was started, as the repair chain does, because the key-on manager
-  // would otherwise retry a load that never starts for ever.
+  // at random on a repair reset of 1 to 8 cycles, which keeps it clear while
+  // asserted. A give-up sets the flag also when no load was started, as the
+  // repair chain does, because the key-on manager would otherwise retry a
+  // load that never starts for ever.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       len_busy_r   <= 1'b0;
@@ -436,11 +440,18 @@ module tb_kon_bound_sva;
 
   assign chain_busy = load_busy_r || (read_left != 0);
 
+  assign rep_rst_n = (rep_rst_left == 0);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      loaded <= 1'b0;
+      loaded       <= 1'b0;
+      rep_rst_left <= 0;
+    end else if (rep_rst_left != 0) begin
+      loaded       <= 1'b0;
+      rep_rst_left <= rep_rst_left - 1;
     end else if (chance(lost_rate) && chance(5)) begin
-      loaded <= 1'b0;
+      loaded       <= 1'b0;
+      rep_rst_left <= $urandom_range(1, 8);
     end else if (load_done || load_giveup) begin
       loaded <= 1'b1;
     end

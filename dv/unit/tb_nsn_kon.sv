@@ -252,6 +252,7 @@ module tb_nsn_kon;
       .i_load_done       (1'b0),
       .i_load_ded        (1'b0),
       .i_loaded          (1'b1),
+      .i_rep_rst_n       (1'b1),
       .o_read_start      (),
       .i_chain_busy      (1'b0),
       .i_part_awid     ('0),

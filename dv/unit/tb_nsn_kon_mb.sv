@@ -121,6 +121,7 @@ module tb_nsn_kon_mb;
   logic                      load_done;
   logic                      load_ded;
   logic                      loaded;
+  logic                      rep_rst_n;
   logic                      read_start;
   logic                      chain_busy;
   logic                      cmd_dropped;
@@ -268,6 +269,7 @@ module tb_nsn_kon_mb;
       .i_load_done       (load_done),
       .i_load_ded        (load_ded),
       .i_loaded          (loaded),
+      .i_rep_rst_n       (rep_rst_n),
       .o_read_start      (read_start),
       .o_cmd_dropped     (cmd_dropped),
       .i_chain_busy      (chain_busy),
@@ -514,7 +516,10 @@ module tb_nsn_kon_mb;
   // Memory BIST engine model
   // ==========================================================================
   // The handshake of nsn_mbist with configurable delays. The repair flag is
-  // kept by the repair reset only; rep_reset clears it.
+  // kept by the repair reset only; rep_reset clears it. The rep_rst_n pin
+  // holds the flag clear and cuts a load whose shift it meets, which is the
+  // second half of a load from OTP and the whole of a window load. A phase
+  // with its own setup load sets the flag at its start.
   int unsigned       len_delay;
   bit                len_refuse;
   int unsigned       phase_delay;
@@ -536,6 +541,7 @@ module tb_nsn_kon_mb;
   int unsigned       load_cnt;
   bit                load_busy;
   bit                load_gave;
+  bit                load_cut;
   int unsigned       read_cnt;
   bit                read_busy;
   int unsigned       idle_giveup_cnt;
@@ -550,6 +556,7 @@ module tb_nsn_kon_mb;
   int unsigned       n_giveup;
   int unsigned       n_read;
   logic        [1:0] last_src;
+  string             src_path;  // load sources since the case start
   int                t_load_start;
   int                t_load_done;
   int                t_giveup;
@@ -601,6 +608,9 @@ module tb_nsn_kon_mb;
         end else if (rep_src_value(mb_cfg.rep_src) == REP_SRC_OFF) begin
           load_ded <= 1'b0;
         end
+        if (rep_src_value(mb_cfg.rep_src) != REP_SRC_CURRENT) begin
+          loaded = !rep_rst_held && rep_rst_n;
+        end
       end else if (phase_busy) begin
         if (mb_abort && !phase_aborting) begin
           phase_aborting = 1'b1;
@@ -631,8 +641,10 @@ module tb_nsn_kon_mb;
         end
         load_busy = 1'b1;
         load_gave = 1'b0;
+        load_cut  = 1'b0;
         load_cnt  = load_delay;
         last_src  = load_src;
+        src_path  = {src_path, $sformatf(" %0d", load_src)};
         n_load++;
         t_load_start = int'(cycles);
         load_ded   <= 1'b0;
@@ -645,10 +657,13 @@ module tb_nsn_kon_mb;
           load_gave = 1'b1;
           load_cnt  = 2;
         end
+        if (!rep_rst_n && ((last_src == SRC_WINDOW) || (load_cnt <= load_delay / 2))) begin
+          load_cut = 1'b1;
+        end
         if (!load_hang || load_gave) begin
           if (load_cnt == 0) begin
             load_busy = 1'b0;
-            loaded    = !rep_rst_held;
+            loaded    = !rep_rst_held && !load_cut && rep_rst_n;
             load_done  <= 1'b1;
             load_ded   <= load_ded_next && !load_gave;
             chain_busy <= 1'b0;
@@ -661,7 +676,7 @@ module tb_nsn_kon_mb;
         // a give-up with no load sets the flag and still answers done
         idle_giveup     = 1'b1;
         idle_giveup_cnt = 2;
-        loaded          = !rep_rst_held;
+        loaded          = !rep_rst_held && rep_rst_n;
       end else if (idle_giveup) begin
         if (idle_giveup_cnt == 0) begin
           idle_giveup = 1'b0;
@@ -692,6 +707,10 @@ module tb_nsn_kon_mb;
           read_cnt--;
         end
       end
+
+      if (!rep_rst_n) begin
+        loaded = 1'b0;
+      end
     end
     if (mb_run_start) begin
       n_mb_run++;
@@ -704,6 +723,13 @@ module tb_nsn_kon_mb;
   task automatic rep_reset();
     loaded = 1'b0;
     load_ded <= 1'b0;
+  endtask
+
+  // repair reset as it leaves its synchronizer, low for n cycles
+  task automatic rep_pin_pulse(int unsigned n);
+    rep_rst_n <= 1'b0;
+    step(n);
+    rep_rst_n <= 1'b1;
   endtask
 
   // ==========================================================================
@@ -896,6 +922,7 @@ module tb_nsn_kon_mb;
     scenario = name;
     defaults();
     path              = "";
+    src_path          = "";
     n_len             = 0;
     n_mb_run          = 0;
     n_phase           = 0;
@@ -1022,6 +1049,18 @@ module tb_nsn_kon_mb;
   task automatic expect_path(string want);
     if (path != want) begin
       fail($sformatf("state path '%s', expected '%s'", path, want));
+    end
+  endtask
+
+  task automatic expect_src_path(string want);
+    if (src_path != want) begin
+      fail($sformatf("load sources '%s', expected '%s'", src_path, want));
+    end
+  endtask
+
+  task automatic expect_flag(string what);
+    if (!loaded) begin
+      fail($sformatf("flag clear %s", what));
     end
   endtask
 
@@ -1301,6 +1340,132 @@ module tb_nsn_kon_mb;
   endtask
 
   // ==========================================================================
+  // Repair reset pin
+  // ==========================================================================
+  // Every repair reset is followed by one load from OTP before the partition
+  // is released, also when it meets the window load of a load command. A
+  // reset held low loads once while low and once after its release.
+  task automatic wait_load_start(int unsigned limit);
+    int unsigned n;
+    n = 0;
+    while (t_load_start < 0 && n < limit) begin
+      step();
+      n++;
+    end
+  endtask
+
+  task automatic rep_pin_cases();
+    int t_release;
+
+    begin_case("repair reset from the fence drain into the window shift");
+    expect_flag("at the case start");
+    hold_read = 1'b1;
+    fork
+      send_read();
+    join_none
+    step(10);
+    pulse_load_cmd();
+    step(5);
+    if (state != 4'(ST_FENCE) || u_dut.fence_ack) begin
+      fail("fence closed before the repair reset");
+    end
+    rep_rst_n <= 1'b0;
+    step(5);
+    hold_read = 1'b0;
+    wait_load_start(100);
+    step(5);
+    if (!load_busy || last_src != SRC_WINDOW) begin
+      fail("window load not shifting under the repair reset");
+    end
+    rep_rst_n <= 1'b1;
+    wait_done();
+    expect_verdict(RSN_REP_LOAD);
+    expect_path(" 1 9 5 9 5 6");
+    expect_src_path(" 2 1");
+    expect_load_held(SRC_OTP);
+    expect_flag("after the load command");
+
+    begin_case("repair reset released before the window load");
+    hold_read = 1'b1;
+    fork
+      send_read();
+    join_none
+    step(10);
+    pulse_load_cmd();
+    step(5);
+    rep_pin_pulse(4);
+    step(10);
+    if (n_load != 0 || u_dut.fence_ack) begin
+      fail("load or fence closed before the drain ended");
+    end
+    hold_read = 1'b0;
+    wait_done();
+    expect_verdict(RSN_REP_LOAD);
+    expect_path(" 1 9 5 9 5 6");
+    expect_src_path(" 2 1");
+    expect_load_held(SRC_OTP);
+    expect_flag("after the load command");
+
+    begin_case("repair reset in the window shift of a load command");
+    load_delay = 40;
+    pulse_load_cmd();
+    wait_load_start(100);
+    step(10);
+    rep_pin_pulse(4);
+    wait_done();
+    expect_verdict(RSN_REP_LOAD);
+    expect_path(" 1 9 5 9 5 6");
+    expect_src_path(" 2 1");
+    expect_load_held(SRC_OTP);
+    expect_flag("after the load command");
+
+    begin_case("repair reset held low through a load outside a run");
+    rep_rst_n <= 1'b0;
+    wait_state(ST_LOAD, 50);
+    wait_state(ST_DONE, 2_000);
+    step(1_000);
+    expect_count("loads while the reset is held", n_load, 1);
+    rep_rst_n <= 1'b1;
+    wait_state(ST_LOAD, 50);
+    wait_state(ST_DONE, 2_000);
+    step(5);
+    expect_path(" 9 7 6 9 7 6");
+    expect_src_path(" 1 1");
+    expect_load_held(SRC_OTP);
+    expect_verdict(RSN_REP_LOAD);
+    expect_flag("after the release");
+
+    begin_case("repair reset released in the fetch of a load outside a run");
+    load_delay = 60;
+    rep_rst_n <= 1'b0;
+    step(10);
+    rep_rst_n <= 1'b1;
+    t_release = int'(cycles);
+    wait_state(ST_DONE, 2_000);
+    step(200);
+    if (t_load_start < 0 || t_load_start >= t_release) begin
+      fail("load did not start under the repair reset");
+    end
+    expect_path(" 9 7 6");
+    expect_src_path(" 1");
+    expect_verdict(RSN_REP_LOAD);
+    expect_flag("after the load");
+
+    begin_case("repair reset before the setup load of an MBIST phase");
+    mb_cfg    = make_mb(CONTENT_MBIST, REP_SRC_FUSES);
+    gnt_delay = 40;
+    pulse_reg_start(1'b1);
+    wait_state(ST_TOKEN, 500);
+    rep_pin_pulse(4);
+    wait_done();
+    expect_verdict(RSN_REP_LOAD);
+    expect_path(" 1 2 8 4 5 6");
+    expect_count("loads", n_load, 0);
+    expect_flag("after the run");
+    mb_cfg = make_mb(CONTENT_LBIST, REP_SRC_FUSES);
+  endtask
+
+  // ==========================================================================
   // Test sequence
   // ==========================================================================
   int unsigned k;
@@ -1330,6 +1495,7 @@ module tb_nsn_kon_mb;
     phase_fail   = 1'b0;
     load_ded     = 1'b0;
     loaded       = 1'b0;
+    rep_rst_n    = 1'b1;
     chain_busy   = 1'b0;
     gnt_count    = 0;
     defaults();
@@ -1859,6 +2025,7 @@ module tb_nsn_kon_mb;
     giveup_before_load_case();
     dropped_command_cases();
     aborted_load_command_cases();
+    rep_pin_cases();
 
     if (errors != 0) begin
       $fatal(1, "FAIL tb_nsn_kon_mb: %0d errors", errors);
