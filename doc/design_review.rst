@@ -529,7 +529,8 @@ The top-level lockout tests and the widened assertion testbench of the
 key-on bound found the first three cases below after the RTL review. The
 other four came from a reading of the key-on manager and the register bank
 against the updated run control and repair load sections of the
-specification.
+specification. The last case was found by a later lockout test that places
+a repair reset around a load command.
 
 .. list-table::
    :header-rows: 1
@@ -631,3 +632,23 @@ specification.
      - ``unit-tb_nsn_kon_mb`` (CTRL.ABORT while the fence drains, while
        the window shifts and in the hold after the load, a TAP abort held
        while the window shifts)
+   * - R5-11
+     - A repair reset that met a load command left the partition without
+       its fused repair. A reset that cut the window load left the loaded
+       flag clear with no load armed, so the partition was released with
+       LOADED at 0. A reset released before the window load let the window
+       set the flag, so no load from OTP followed. A reset in the shift of
+       a load outside a run also left the flag clear until the next run.
+     - medium
+     - A repair reset leaves a load from OTP due, which the key-on
+       manager's own loads and the setup load of an MBIST phase meet and a
+       window load does not. The release of the reset arms one more load.
+       A load command that meets the reset therefore ends with a load from
+       OTP before its partition reset is released, and a reset held low
+       still does not load in a loop (section 15.10 of the specification).
+     - top-level ``lock_cmd_drop_reset`` (i_rep_rst_n from 8 edges before
+       to 8 edges after a load command), ``unit-tb_nsn_kon_mb`` (reset from
+       the fence drain into the window shift, released before the window
+       load, in the window shift, held through a load outside a run,
+       released in the fetch of a load outside a run, before the setup
+       load of an MBIST phase)

@@ -1853,8 +1853,8 @@ held in reset, so every load is made by the key-on manager:
 * outside a run with the flag clear, after the partition reset has been
   asserted (power-up, or after i_axi_rst_n) and before it is released;
 * at the start of an MBIST phase, as REP_SRC selects;
-* at the end of a run with the flag clear, before the partition reset is
-  released;
+* at the end of a run with the flag clear or with a load from OTP still
+  due after i_rep_rst_n, before the partition reset is released;
 * when the flag falls while the partition runs: the fence closes and
   drains, the partition reset is asserted, the key-on rails drop to fail
   with reason REP_LOAD and an in-field session ends with an in-field fail,
@@ -1864,6 +1864,17 @@ held in reset, so every load is made by the key-on manager:
   a start while a run or session holds the partition. It ends with o_done
   high, the rails at fail and reason REP_LOAD, because no test has covered
   the new repair.
+
+After i_rep_rst_n a load from OTP is due, and it is made before the
+partition runs. Any load of the key-on manager other than a load command
+meets it, also one that is given up, and so does the setup load of an MBIST
+phase with REP_SRC off or fuses (section 15.9). The window load of a load
+command does not, so a load command that meets i_rep_rst_n ends with a load
+from OTP after the window load. After a load the key-on manager makes
+another only once the flag has been set, a run has started or i_rep_rst_n
+has been released. A repair reset held low therefore gives one load while
+asserted, one at the end of each run started meanwhile and one after its
+release, and does not load in a loop.
 
 A load outside a run that does not end within START_WDOG cycles is given
 up: the flag is set, MB_STATUS.REP_TIMEOUT is set and the partition is
@@ -2054,7 +2065,9 @@ i_rep_rst_n     Every repair register, every analyzer and LOADED, REP_DED,
                 REP_TIMEOUT and SOFT_SEEN clear. A run in progress goes on
                 and fails with reason REP_LOAD, unless an earlier cause is
                 kept, and the records are loaded from OTP before its
-                partition reset is released. With the partition running
+                partition reset is released. A load command is such a run,
+                and its window load does not replace the load from OTP
+                (section 15.10). With the partition running
                 outside a run, the fence closes and drains, the partition
                 reset is asserted, the key-on rails drop to fail with
                 reason REP_LOAD, an in-field session ends with an in-field
