@@ -62,6 +62,10 @@ module tb_cover
     // Nets inside the block, listed in the bind statement below
     input cfg_t                   i_cfg,
     input logic                   i_run_start,
+    input logic                   i_start_accept,
+    input start_src_e             i_start_src,
+    input logic                   i_load_accept,
+    input logic                   i_load_tap,
     input start_src_e             i_source,
     input reason_e                i_reason,
     input logic                   i_seq_abort,
@@ -71,6 +75,7 @@ module tb_cover
     input logic                   i_mask_swap,
     input logic [            1:0] i_code_kind,
     input logic                   i_in_system,
+    input logic                   i_if_active,
     input logic                   i_tap_req
 );
 
@@ -144,6 +149,13 @@ module tb_cover
       bins sm = {SRC_SM};
       bins apb = {SRC_APB};
       bins tap = {SRC_TAP};
+    }
+  endgroup
+
+  covergroup cg_load_source with function sample (bit tap);
+    cp_source: coverpoint tap {
+      bins apb = {1'b0};
+      bins tap = {1'b1};
     }
   endgroup
 
@@ -295,6 +307,7 @@ module tb_cover
   cg_reseed         reseed_cov = new;
   cg_reason         reason_cov = new;
   cg_start_source   start_source_cov = new;
+  cg_load_source    load_source_cov = new;
   cg_mask_code      mask_code_cov = new;
   cg_reset_traffic  reset_traffic_cov = new;
   cg_reset_access   reset_access_cov = new;
@@ -326,8 +339,13 @@ module tb_cover
         reason_cov.sample(i_reason);
       end
 
-      if (i_run_start) begin
-        start_source_cov.sample(i_source);
+      // Load commands and in-field slices also pulse run_start, so the
+      // sources are taken where the key-on manager accepts a start
+      if (i_start_accept) begin
+        start_source_cov.sample(i_start_src);
+      end
+      if (i_load_accept) begin
+        load_source_cov.sample(i_load_tap);
       end
       if (i_mask_swap && i_cfg.comp_mode && i_cfg.comp_mask_en) begin
         mask_code_cov.sample(i_code_kind);
@@ -650,7 +668,10 @@ module tb_cover
         end
       end
 
-      if (tap_state == UPD_DR && i_in_system && (ir == 4'h8 || ir == 4'h9)) begin
+      // The TAP's own runs are not in-system, but an in-field session is
+      // whatever the source of the last run
+      if (tap_state == UPD_DR && i_in_system && (i_source != SRC_TAP || i_if_active)
+          && (ir == 4'h8 || ir == 4'h9)) begin
         jtag_in_system_cov.sample(ir);
       end
 
@@ -880,6 +901,10 @@ bind tb_top tb_cover u_cover (
     .i_mem_ce     ({f_ce[3], f_ce[2], f_ce[1], f_ce[0]}),
     .i_cfg        (u_dut.cfg),
     .i_run_start  (u_dut.run_start),
+    .i_start_accept(u_dut.u_kon.start_accept),
+    .i_start_src  (u_dut.u_kon.start_src),
+    .i_load_accept(u_dut.u_kon.cmd_accept),
+    .i_load_tap   (u_dut.u_kon.i_rep_load_tap),
     .i_source     (u_dut.source),
     .i_reason     (u_dut.reason),
     .i_seq_abort  (u_dut.seq_abort),
@@ -889,5 +914,6 @@ bind tb_top tb_cover u_cover (
     .i_mask_swap  (u_dut.mask_swap),
     .i_code_kind  (u_dut.u_cmp.code_kind),
     .i_in_system  (u_dut.in_system),
+    .i_if_active  (u_dut.if_active),
     .i_tap_req    (u_dut.u_acc.tap_req)
 );
