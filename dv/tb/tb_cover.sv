@@ -76,7 +76,19 @@ module tb_cover
     input logic [            1:0] i_code_kind,
     input logic                   i_in_system,
     input logic                   i_if_active,
-    input logic                   i_tap_req
+    input logic                   i_tap_req,
+    input logic                   i_block_busy,
+    input logic                   i_run_busy,
+    input logic                   i_load_out,
+    input logic                   i_start_kept,
+    input logic                   i_cmd_dropped,
+    input logic                   i_pin_start,
+    input logic                   i_abort_req,
+    input logic                   i_load_due,
+    input logic                   i_tap_abort_req,
+    input logic                   i_tap_rst,
+    input logic                   i_session,
+    input logic                   i_session_tap
 );
 
   localparam int unsigned CLK_HALF = 2604 / 2;
@@ -156,6 +168,37 @@ module tb_cover
     cp_source: coverpoint tap {
       bins apb = {1'b0};
       bins tap = {1'b1};
+    }
+  endgroup
+
+  // Causes: 0 pin start, 1 abort, 2 repair load fallen due
+  covergroup cg_cmd_drop with function sample (int unsigned cause);
+    cp_cause: coverpoint cause {
+      bins start = {0};
+      bins abort = {1};
+      bins load = {2};
+    }
+  endgroup
+
+  // Kinds: 0 ATE_CTRL abort, 1 TRST* or TLR. Holds: 0 readout, 1 load.
+  covergroup cg_tap_no_run with function sample (int unsigned kind, int unsigned hold, bit kept);
+    cp_kind: coverpoint kind {
+      bins abort = {0};
+      bins reset = {1};
+    }
+    cp_hold: coverpoint hold {
+      bins readout = {0};
+      bins load = {1};
+    }
+    cp_kept: coverpoint kept {bins kept_start = {1'b1};}
+  endgroup
+
+  // Outcomes: 0 APB load refused in a TAP session, 1 TAP load taken in an
+  // APB session
+  covergroup cg_load_session with function sample (int unsigned outcome);
+    cp_outcome: coverpoint outcome {
+      bins apb_refused = {0};
+      bins tap_taken = {1};
     }
   endgroup
 
@@ -308,6 +351,9 @@ module tb_cover
   cg_reason         reason_cov = new;
   cg_start_source   start_source_cov = new;
   cg_load_source    load_source_cov = new;
+  cg_cmd_drop       cmd_drop_cov = new;
+  cg_tap_no_run     tap_no_run_cov = new;
+  cg_load_session   load_session_cov = new;
   cg_mask_code      mask_code_cov = new;
   cg_reset_traffic  reset_traffic_cov = new;
   cg_reset_access   reset_access_cov = new;
@@ -365,6 +411,47 @@ module tb_cover
     done_q      <= i_done;
     test_mode_q <= i_test_mode;
     reason_q    <= i_reason;
+  end
+
+  // ==========================================================================
+  // Repair commands and TAP aborts between runs
+  // ==========================================================================
+  // A readout or a load outside a run keeps the source of the run before
+  // it, so only those with SOURCE naming the TAP are counted.
+  localparam logic [11:0] REP_CTRL_ADDR = 12'h23C;
+
+  logic tap_rst_q = 1'b0;
+
+  always @(posedge i_clk) begin
+    bit access;
+    bit no_run;
+    access = i_psel && i_penable && i_pready;
+    no_run = i_block_busy && !i_run_busy && i_source == SRC_TAP;
+
+    if (i_rst_n) begin
+      if (i_cmd_dropped) begin
+        if (i_pin_start) cmd_drop_cov.sample(0);
+        if (i_abort_req) cmd_drop_cov.sample(1);
+        if (i_load_due) cmd_drop_cov.sample(2);
+      end
+
+      if (no_run && i_tap_abort_req) begin
+        tap_no_run_cov.sample(0, int'(i_load_out), i_start_kept);
+      end
+      if (no_run && i_tap_rst && !tap_rst_q) begin
+        tap_no_run_cov.sample(1, int'(i_load_out), i_start_kept);
+      end
+
+      // a load alone, between runs, so that the session is the only reason
+      if (access && i_pwrite && i_pslverr && i_paddr == REP_CTRL_ADDR && i_pwdata[1:0] == 2'b01
+          && i_session && i_session_tap && !i_block_busy) begin
+        load_session_cov.sample(0);
+      end
+      if (i_load_accept && i_load_tap && i_session && !i_session_tap) begin
+        load_session_cov.sample(1);
+      end
+    end
+    tap_rst_q <= i_tap_rst;
   end
 
   // ==========================================================================
@@ -915,5 +1002,18 @@ bind tb_top tb_cover u_cover (
     .i_code_kind  (u_dut.u_cmp.code_kind),
     .i_in_system  (u_dut.in_system),
     .i_if_active  (u_dut.if_active),
-    .i_tap_req    (u_dut.u_acc.tap_req)
+    .i_tap_req    (u_dut.u_acc.tap_req),
+    .i_block_busy (u_dut.busy),
+    .i_run_busy   (u_dut.run_busy),
+    .i_load_out   (u_dut.u_kon.load_out),
+    .i_start_kept (u_dut.u_kon.pend_r),
+    .i_cmd_dropped(u_dut.cmd_dropped),
+    .i_pin_start  (u_dut.u_kon.sm_start_rise
+                   || (u_dut.u_kon.i_autostart && u_dut.u_kon.pwr_good_rise)),
+    .i_abort_req  (u_dut.u_kon.abort_req),
+    .i_load_due   (u_dut.u_kon.load_due),
+    .i_tap_abort_req(u_dut.u_acc.tap_abort_r),
+    .i_tap_rst    (u_dut.u_acc.tap_rst),
+    .i_session    (u_dut.u_acc.session_r),
+    .i_session_tap(u_dut.u_acc.session_tap_r)
 );
