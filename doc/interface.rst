@@ -1859,7 +1859,8 @@ held in reset, so every load is made by the key-on manager:
   drains, the partition reset is asserted, the key-on rails drop to fail
   with reason REP_LOAD and an in-field session ends with an in-field fail,
   the records are loaded, the reset is held for part_rst_cycles and the
-  fence opens;
+  fence opens. o_done falls when the load falls due and rises again, with
+  the rails at fail, when it has ended;
 * on a load command, which is a short run with the same steps, refused like
   a start while a run or session holds the partition. It ends with o_done
   high, the rails at fail and reason REP_LOAD, because no test has covered
@@ -1971,9 +1972,9 @@ A REP_CTRL load or readout command that the register bank has accepted
 reaches the key-on manager one cycle later. When in that cycle a rise of
 i_sm_start, a rise of i_pwr_good with autostart, an abort, or a repair
 load that has fallen due (the loaded flag fell in the cycle of the write)
-reaches it as well, that start, abort or load goes ahead as if the command
-had not been written, the command is dropped and MB_STATUS.CMD_DROPPED is
-set. No other state changes. CMD_DROPPED clears on i_rst_n or by W1C.
+reaches it as well, or a start reached it in the cycle before, that start,
+abort or load goes ahead as if the command had not been written, the
+command is dropped and MB_STATUS.CMD_DROPPED is set. No other state changes. CMD_DROPPED clears on i_rst_n or by W1C.
 During a compression session of the TAP an APB load command is refused
 with PSLVERR, as CTRL.START is; a load command of the TAP during an APB
 session is taken, as an ATE_CTRL start is.
