@@ -729,7 +729,16 @@ cg_reseed             reseed between checkpoints, reseed in    at each reseed
 cg_reason             reasons 0 to 9 (section 8.3 of the       at each rise of o_done, and for
                       specification), MBIST and REP_LOAD       REP_LOAD also as the reason takes
                                                                it with o_busy low
-cg_start_source       i_pwr_good, i_sm_start, APB, TAP         at each accepted start
+cg_start_source       i_pwr_good, i_sm_start, APB, TAP         at each start the key-on manager
+                                                               accepts, load commands excluded
+cg_load_source        load command from APB, from the TAP      at each load command accepted
+cg_cmd_drop           dropped repair command, by a start, an   at each drop, the cause taken from
+                      abort, a due repair load                 the key-on manager's inputs
+cg_tap_no_run         ATE_CTRL abort, TAP reset; in a          at the abort or reset, with
+                      readout, in a load outside a run; with   STATUS.SOURCE naming the TAP and
+                      a kept start                             no run of the TAP in progress
+cg_load_session       APB load refused in a TAP session, TAP   at the REP_CTRL write
+                      load taken in an APB session
 cg_mask_code          code[15:14] of 0, 1, 2 and 3             at each mask swap of a run with
                                                                comp_mode and comp_mask_en
 cg_reset_traffic      i_rst_n, i_axi_rst_n, TRST*, TLR and     at the assertion, with the other
@@ -738,7 +747,8 @@ cg_reset_traffic      i_rst_n, i_axi_rst_n, TRST*, TLR and     at the assertion,
 cg_reset_access       an access in the first cycle after       at the pins
                       each reset ends, i_rep_rst_n included
 cg_jtag_in_system     REG_ACCESS and ATE_CTRL issued during    at Update-DR of a TAP model
-                      an in-system run                         driven from the pins
+                      an in-system run, the TAP's own runs     driven from the pins
+                      excluded
 ===================== ======================================== ==================================
 
 Traffic at a reset is, for i_rst_n, an APB access, a partition-side AXI4
