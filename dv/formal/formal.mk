@@ -16,8 +16,8 @@ FORMAL_OUT        ?= $(ROOT)/build/formal
 # Longest first, so that parallel runs end together
 FORMAL_PROOFS     ?= gld_order_rep sav_crc gld_order_reach gld_order_bmc fence mcol_func \
                      mcol_1r1w bira_repair fifo_order sav_order gld_port kon_slice occ_pulses \
-                     acc_cdc pwr_arb acc_cdc_done kon_bound sav_crc32 prpg_matrix pwr_arb_edge \
-                     misr_matrix
+                     kon_keep_race acc_cdc pwr_arb acc_cdc_done kon_bound kon_keep sav_crc32 \
+                     acc_run prpg_matrix pwr_arb_edge misr_matrix
 FORMAL_SVA_TBS    ?= occ_pulses prpg_matrix misr_matrix fence kon_bound pwr_arb gld_order acc_cdc \
                      bira_repair mcol_func \
                      acc_cdc_done sav_order sav_crc
@@ -26,7 +26,7 @@ PYTHON            ?= python3
 
 # Proofs that fail on the current RTL; they still run and must fail, and
 # each one is described in the known-issues table of the README.
-FORMAL_KNOWN_FAIL ?=
+FORMAL_KNOWN_FAIL ?= kon_keep_race
 
 FORMAL_PROOF_RUNS := $(addprefix formal-proof-,$(FORMAL_PROOFS))
 FORMAL_SVA_RUNS   := $(foreach t,$(FORMAL_SVA_TBS),$(addprefix formal-sva-$(t)-,$(FORMAL_SEEDS)))

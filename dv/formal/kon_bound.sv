@@ -9,7 +9,9 @@ module kon_bound
     parameter int unsigned WDOG_LIMIT   = 16,
     parameter int unsigned HOLD_LIMIT   = 4,
     parameter int unsigned SAVE_DEPTH   = 1,
-    parameter bit          REACH        = 1'b0
+    parameter bit          REACH        = 1'b0,
+    parameter bit          KEEP         = 1'b0,
+    parameter bit          RACE         = 1'b0
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -25,6 +27,7 @@ module kon_bound
     input logic              reg_cfg_src,
     input logic              reg_abort,
     input logic              tap_start,
+    input logic              tap_cfg_src,
     input logic              tap_abort,
     input logic              desc_done,
     input logic              desc_err,
@@ -108,6 +111,13 @@ module kon_bound
   logic       part_rst_n;
   logic       phase_start;
   logic       load_start;
+  logic       run_busy_out;
+  logic       cmd_dropped;
+  logic       fetch_start;
+  logic       reg_run;
+  logic       read_start;
+  logic       pass_rail;
+  start_src_e source;
 
   nsn_kon #(
       .AXI_ID_W    (1),
@@ -130,9 +140,10 @@ module kon_bound
       .i_reg_cfg_src   (reg_cfg_src),
       .i_reg_abort     (reg_abort),
       .i_tap_start     (tap_start),
+      .i_tap_cfg_src   (tap_cfg_src),
       .i_tap_abort     (tap_abort),
-      .o_fetch_start   (),
-      .o_reg_run       (),
+      .o_fetch_start   (fetch_start),
+      .o_reg_run       (reg_run),
       .o_run_active    (),
       .i_desc_done     (desc_done),
       .i_desc_err      (desc_err),
@@ -156,12 +167,12 @@ module kon_bound
       .o_part_rst_n    (part_rst_n),
       .o_in_system     (),
       .o_done          (done),
-      .o_pass_rail     (),
+      .o_pass_rail     (pass_rail),
       .o_fail_rail     (),
       .o_busy          (busy),
       .o_reason        (),
       .o_state         (state),
-      .o_source        (),
+      .o_source        (source),
       .o_run_start     (start_shown),
       .o_start_refused (),
       .i_if_cfg          (if_cfg),
@@ -203,8 +214,10 @@ module kon_bound
       .i_load_ded        (load_ded),
       .i_loaded          (loaded),
       .i_rep_rst_n       (rep_rst_n),
-      .o_read_start      (),
+      .o_read_start      (read_start),
       .i_chain_busy      (chain_busy),
+      .o_run_busy        (run_busy_out),
+      .o_cmd_dropped     (cmd_dropped),
       .i_part_awid     (1'b0),
       .i_part_awaddr   (4'd0),
       .i_part_awlen    (8'd0),
@@ -619,6 +632,46 @@ module kon_bound
   end
 
   // ==========================================================================
+  // Repair commands and kept starts
+  // ==========================================================================
+  // A command pulse is answered by o_cmd_dropped in its own cycle or in the
+  // next by the start of a run with neither a fetch nor a register run (a
+  // load command) or by the readout start. The start and abort events are the
+  // unit's own edges of the synchronized pins. A start is kept when it
+  // comes outside a run and in-field testing, without an abort, and is not
+  // taken at once. Only an abort or the start of a run ends the keeping.
+  logic load_cmd_q;
+  logic load_tap_q;
+  logic read_cmd_q;
+  logic dropped_q;
+  logic start_evt;
+  logic abort_evt;
+  logic keep_cand_q;
+  logic abort_q;
+  logic request_q;
+  logic kept_r;
+  logic kept;
+  logic cmd_run;
+  logic if_block;
+
+  assign start_evt = u_kon.sm_start_rise || tap_start || (autostart && u_kon.pwr_good_rise);
+  assign abort_evt = u_kon.sm_abort_rise || reg_abort || tap_abort;
+  assign if_block  = if_cfg.enable || if_active;
+  assign cmd_run   = run_start && !fetch_start && !reg_run;
+  assign kept      = rst_n_q && !abort_q && !run_start && (kept_r || keep_cand_q);
+
+  always @(posedge clk) begin
+    load_cmd_q  <= rep_load_cmd;
+    load_tap_q  <= rep_load_tap;
+    read_cmd_q  <= rep_read_cmd;
+    dropped_q   <= cmd_dropped;
+    keep_cand_q <= start_evt && !abort_evt && !if_block && !run_busy_out;
+    abort_q     <= abort_evt;
+    request_q   <= reg_start || start_evt || rep_load_cmd || kept;
+    kept_r      <= kept;
+  end
+
+  // ==========================================================================
   // Environment
   // ==========================================================================
   // The watchdog limits are registers that refuse writes while a run is
@@ -639,6 +692,36 @@ module kon_bound
       assume (start_wdog == start_wdog_q);
       assume (run_wdog == run_wdog_q);
     end
+    // The register bank sends one repair command at a time.
+    assume (!(rep_load_cmd && rep_read_cmd));
+  end
+
+  // IF_CTRL.ENABLE is taken by the register bank only without busy and
+  // after a passed run, and the kept-start proof needs that rule. The bank
+  // does not see a kept start, so it can take the enable in a cycle with a
+  // kept start or with the start event itself, and the enable then cancels
+  // the kept start. Unless RACE is set, the enable does not rise after such
+  // a cycle, so that the other kept-start properties are proved apart from
+  // that case.
+  logic if_enable_q;
+  logic done_q;
+  logic pass_q;
+  logic start_evt_q;
+
+  always @(posedge clk) begin
+    if_enable_q <= if_cfg.enable;
+    done_q      <= done;
+    pass_q      <= pass_rail;
+    start_evt_q <= start_evt;
+  end
+
+  always_comb begin
+    if (KEEP && !init_r && rst_n_q && if_cfg.enable && !if_enable_q) begin
+      assume (!busy_q && done_q && pass_q);
+      if (!RACE) begin
+        assume (!start_evt_q && !kept_r);
+      end
+    end
   end
 
   // ==========================================================================
@@ -649,9 +732,11 @@ module kon_bound
   // state reachable from reset. A fault that breaks a lemma therefore fails
   // the base case within a few steps, even where the broken state lies
   // thousands of cycles after reset.
-  localparam int unsigned CHECKS = 49;
+  localparam int unsigned CHECKS = 56;
+  localparam int unsigned KEEP_CHECKS = 4;
 
   logic [CHECKS-1:0] check;
+  logic [KEEP_CHECKS-1:0] keep_check;
 
   always_comb begin
     // key-on verdict within the bound after the start event
@@ -760,6 +845,32 @@ module kon_bound
     check[44] = (state <= ST_LOAD) && (slice_state <= IF_END);
     // The key-on manager's test mode is on only in TEST and RELEASE.
     check[41] = !u_kon.test_mode_r || (state inside {ST_TEST, ST_RELEASE});
+
+    // Every repair command is either taken or dropped, never both.
+    check[49] = !(rst_n_q && load_cmd_q) || (cmd_run != dropped_q);
+    check[50] = !(rst_n_q && read_cmd_q) || (read_start != dropped_q);
+    // No drop, load run or readout without its command.
+    check[51] = !cmd_dropped || rep_load_cmd || rep_read_cmd;
+    check[52] = !cmd_run || (rst_n_q && load_cmd_q);
+    check[53] = !read_start || (rst_n_q && read_cmd_q);
+    // A load command runs for the side that wrote it.
+    check[54] = !(rst_n_q && load_cmd_q && cmd_run) || (source == (load_tap_q ? SRC_TAP : SRC_APB));
+    // o_run_busy shows runs and load commands alone, never a rest state,
+    // a readout or a load outside a run, and only with o_busy.
+    check[55] = (run_busy_out == (waiting && !done)) && (!run_busy_out || busy)
+                && (!run_busy_out || !(state inside {ST_IDLE, ST_DONE, ST_RECOVER, ST_LOAD})
+                    || (state == ST_LOAD && u_kon.load_kind_r[1]));
+  end
+
+  always_comb begin
+    // The unit keeps exactly the starts that are kept above.
+    keep_check[0] = kept == u_kon.pend_r;
+    // A run starts only from a request of the cycle before or a kept start.
+    keep_check[1] = !run_start || (rst_n_q && request_q);
+    // An abort wins over every start in its cycle.
+    keep_check[2] = !run_start || !(rst_n_q && abort_q);
+    // A kept start never meets a session, nor an enable older than itself.
+    keep_check[3] = !kept || (!if_active && !(if_cfg.enable && (if_enable_q || !RACE)));
   end
 
   // The reach run starts from reset instead and covers the slice paths.
@@ -769,6 +880,9 @@ module kon_bound
         assume (!rst_n);
       end else begin
         assume (check == '1);
+        if (KEEP) begin
+          assume (keep_check == '1);
+        end
       end
     end
   end
@@ -824,6 +938,22 @@ module kon_bound
       a_hold_fence_open :      assert (check[46]);
       a_fired_at_zero :        assert (check[47]);
       a_fired_stops_phase :    assert (check[48]);
+      a_load_cmd_answered :    assert (check[49]);
+      a_read_cmd_answered :    assert (check[50]);
+      a_drop_has_cmd :         assert (check[51]);
+      a_cmd_run_has_cmd :      assert (check[52]);
+      a_read_has_cmd :         assert (check[53]);
+      a_cmd_source :           assert (check[54]);
+      a_run_busy :             assert (check[55]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (KEEP && !init_r && rst_n) begin
+      a_kept_start :           assert (keep_check[0]);
+      a_run_requested :        assert (keep_check[1]);
+      a_abort_wins :           assert (keep_check[2]);
+      a_kept_apart :           assert (keep_check[3]);
     end
   end
 
@@ -845,6 +975,10 @@ module kon_bound
       c_run_load :       cover (run_busy && state == ST_PRST && state_q == ST_LOAD);
       c_verdict_cmd :    cover (done && u_kon.cmd_r && state_q == ST_PRST);
       c_load_out_quit :  cover (load_out && giveup_sent && load_issued);
+      c_load_dropped :   cover (rep_load_cmd && cmd_dropped);
+      c_read_dropped :   cover (rep_read_cmd && cmd_dropped);
+      c_kept_taken :     cover (u_kon.pend_r && u_kon.start_accept && !start_evt && !reg_start);
+      c_kept_cancel :    cover (u_kon.pend_r && abort_evt);
     end
   end
 

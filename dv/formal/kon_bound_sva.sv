@@ -48,7 +48,17 @@ module kon_bound_sva
     input logic [        3:0] slice_state_r,
     input logic [ WDOG_W-1:0] slice_wdog_r,
     input logic [ WDOG_W-1:0] slice_wait_r,
-    input logic               slice_cut_r
+    input logic               slice_cut_r,
+    // repair commands and run status
+    input logic               i_rep_load_cmd,
+    input logic               i_rep_load_tap,
+    input logic               i_rep_read_cmd,
+    input logic               o_cmd_dropped,
+    input logic               o_run_busy,
+    input logic               o_read_start,
+    input logic               o_fetch_start,
+    input logic               o_reg_run,
+    input start_src_e         o_source
 );
 
   // The simulator needs no narrow sums, so the age is as wide as the sum
@@ -57,11 +67,14 @@ module kon_bound_sva
   localparam int unsigned SPAN_W = AGE_W + 4;
   localparam int unsigned GRACE = 32;
 
+  localparam logic [3:0] ST_IDLE = 4'd0;
   localparam logic [3:0] ST_FENCE = 4'd1;
   localparam logic [3:0] ST_TOKEN = 4'd2;
   localparam logic [3:0] ST_TEST = 4'd3;
   localparam logic [3:0] ST_RELEASE = 4'd4;
   localparam logic [3:0] ST_PRST = 4'd5;
+  localparam logic [3:0] ST_DONE = 4'd6;
+  localparam logic [3:0] ST_RECOVER = 4'd7;
   localparam logic [3:0] ST_MBIST = 4'd8;
   localparam logic [3:0] ST_LOAD = 4'd9;
 
@@ -474,6 +487,39 @@ module kon_bound_sva
     (slice_state_r inside {IF_RUN, IF_ABORT, IF_SETTLE, IF_DECIDE, IF_RESUME, IF_PRST})
     && (slice_wdog_r == '0));
 
+  // ==========================================================================
+  // Repair commands and run status
+  // ==========================================================================
+  // A load command is answered by o_cmd_dropped in its own cycle or in the
+  // next by a run with neither a fetch nor a register run, and a readout
+  // command by o_cmd_dropped or the readout start.
+  logic cmd_run;
+
+  assign cmd_run = o_run_start && !o_fetch_start && !o_reg_run;
+
+  a_load_cmd_answered :
+  assert property (armed_r && i_rep_load_cmd && !i_rep_read_cmd |=> cmd_run != $past(o_cmd_dropped));
+
+  a_read_cmd_answered :
+  assert property (armed_r && i_rep_read_cmd && !i_rep_load_cmd |=> o_read_start != $past(o_cmd_dropped));
+
+  a_drop_has_cmd :
+  assert property (armed_r && o_cmd_dropped |-> i_rep_load_cmd || i_rep_read_cmd);
+
+  a_cmd_run_has_cmd :
+  assert property (armed_r && cmd_run |-> $past(i_rep_load_cmd));
+
+  a_read_has_cmd :
+  assert property (armed_r && o_read_start |-> $past(i_rep_read_cmd));
+
+  a_cmd_source :
+  assert property (armed_r && i_rep_load_cmd ##1 cmd_run |->
+    o_source == ($past(i_rep_load_tap) ? SRC_TAP : SRC_APB));
+
+  a_run_busy :
+  assert property (armed_r |-> o_run_busy == (waiting && !o_done) && (!o_run_busy || o_busy)
+    && (!o_run_busy || !(state_r inside {ST_IDLE, ST_DONE, ST_RECOVER})));
+
 endmodule
 
 bind nsn_kon kon_bound_sva #(
@@ -514,5 +560,14 @@ bind nsn_kon kon_bound_sva #(
     .slice_state_r(u_slice.state_r),
     .slice_wdog_r (u_slice.wdog_left_r),
     .slice_wait_r (u_slice.wait_left_r),
-    .slice_cut_r  (u_slice.cut_r)
+    .slice_cut_r  (u_slice.cut_r),
+    .i_rep_load_cmd (i_rep_load_cmd),
+    .i_rep_load_tap (i_rep_load_tap),
+    .i_rep_read_cmd (i_rep_read_cmd),
+    .o_cmd_dropped  (o_cmd_dropped),
+    .o_run_busy     (o_run_busy),
+    .o_read_start   (o_read_start),
+    .o_fetch_start  (o_fetch_start),
+    .o_reg_run      (o_reg_run),
+    .o_source       (o_source)
 );

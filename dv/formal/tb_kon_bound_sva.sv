@@ -33,6 +33,7 @@ module tb_kon_bound_sva;
   logic              reg_cfg_src;
   logic              reg_abort;
   logic              tap_start;
+  logic              tap_cfg_src = 1'b0;
   logic              tap_abort;
   logic              desc_done;
   logic              desc_err;
@@ -90,6 +91,9 @@ module tb_kon_bound_sva;
   start_src_e        source;
   logic              pass_rail;
   logic              rep_read_cmd;
+  logic              read_main = 1'b0;
+  logic              read_noise = 1'b0;
+  logic              cmd_dropped;
   logic              len_start;
   logic              len_done;
   logic              len_refused;
@@ -134,6 +138,7 @@ module tb_kon_bound_sva;
       .i_reg_cfg_src   (reg_cfg_src),
       .i_reg_abort     (reg_abort),
       .i_tap_start     (tap_start),
+      .i_tap_cfg_src   (tap_cfg_src),
       .i_tap_abort     (tap_abort),
       .o_fetch_start   (),
       .o_reg_run       (),
@@ -192,6 +197,7 @@ module tb_kon_bound_sva;
       .i_rep_load_cmd    (rep_load_cmd),
       .i_rep_load_tap    (load_tap),
       .i_rep_read_cmd    (rep_read_cmd),
+      .o_cmd_dropped     (cmd_dropped),
       .o_len_start       (len_start),
       .i_len_done        (len_done),
       .i_len_refused     (len_refused),
@@ -496,12 +502,19 @@ module tb_kon_bound_sva;
   logic        cmd_alone_q = 1'b0;
   logic        cmd_tap_q = 1'b0;
 
+  // The register bank sends one command at a time, so a readout gives way
+  // to a load command in the same cycle.
   assign rep_load_cmd = cmd_main || cmd_noise;
+  assign rep_read_cmd = (read_main || read_noise) && !rep_load_cmd;
 
-  // Loads outside a run are short and rare, so they draw more commands
+  // Loads outside a run are short and rare, so they draw more commands.
+  // Readouts come at random as well, most of them into a run or a chain
+  // hold, where they are dropped.
   always @(negedge clk) begin
-    cmd_noise <= rst_n && ((chance(cmd_rate) && chance(10)) || (u_kon.load_out && chance(5)));
-    load_tap  <= chance(50);
+    cmd_noise   <= rst_n && ((chance(cmd_rate) && chance(10)) || (u_kon.load_out && chance(5)));
+    read_noise  <= rst_n && chance(cmd_rate) && chance(5);
+    load_tap    <= chance(50);
+    tap_cfg_src <= chance(50);
   end
 
   always_ff @(posedge clk) begin
@@ -557,6 +570,29 @@ module tb_kon_bound_sva;
       if (u_kon.cmd_accept && read_end_age < 16) begin
         cmd_after_read <= cmd_after_read + 1;
       end
+    end
+  end
+
+  // ==========================================================================
+  // Dropped commands
+  // ==========================================================================
+  // The bind module checks that each command is answered once. Here the
+  // answers are counted.
+  int unsigned load_drops = 0;
+  int unsigned read_drops = 0;
+  int unsigned read_starts = 0;
+  logic        read_cmd_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    read_cmd_q <= rst_n && rep_read_cmd && !rep_load_cmd;
+    if (rst_n && rep_load_cmd && !rep_read_cmd && cmd_dropped) begin
+      load_drops <= load_drops + 1;
+    end
+    if (rst_n && rep_read_cmd && !rep_load_cmd && cmd_dropped) begin
+      read_drops <= read_drops + 1;
+    end
+    if (rst_n && read_cmd_q && read_start) begin
+      read_starts <= read_starts + 1;
     end
   end
 
@@ -791,7 +827,7 @@ module tb_kon_bound_sva;
     if_cfg       = '0;
     if_enable    = 1'b0;
     cmd_main     = 1'b0;
-    rep_read_cmd = 1'b0;
+    read_main = 1'b0;
     pick_environment();
     step(4);
     rst_n     = 1'b1;
@@ -825,9 +861,9 @@ module tb_kon_bound_sva;
       kind           = $urandom_range(0, 3);
       cmd_mode       = 0;
       if ($urandom_range(0, 7) == 0) begin
-        rep_read_cmd = 1'b1;
+        read_main = 1'b1;
         step(1);
-        rep_read_cmd = 1'b0;
+        read_main = 1'b0;
         step($urandom_range(0, 3));
         kind     = ($urandom_range(0, 1) == 0) ? 3 : kind;
         cmd_mode = $urandom_range(0, 2);
@@ -1009,6 +1045,8 @@ module tb_kon_bound_sva;
              cmd_side_apb, cmd_side_tap);
     $display("kept starts %0d, run %0d, cancelled by an abort %0d, run loops ended by a cancel %0d",
              kept_starts, kept_ran, kept_cancels, cancelled_runs);
+    $display("dropped commands: %0d loads and %0d readouts, %0d readouts started",
+             load_drops, read_drops, read_starts);
     if (cmd_errors != 0) begin
       $error("FAIL: %0d load command errors", cmd_errors);
     end else if (kept_errors != 0) begin
@@ -1024,6 +1062,8 @@ module tb_kon_bound_sva;
       $error("FAIL: load commands missed a run, a session, a chain hold, a load or a readout end");
     end else if (cmd_side_apb < 5 || cmd_side_tap < 5) begin
       $error("FAIL: too few load commands of either side with their source checked");
+    end else if (load_drops < 20 || read_drops < 20 || read_starts < 20) begin
+      $error("FAIL: too few dropped loads, dropped readouts or readouts");
     end else if (if_decisions < 100 || if_forced == 0 || if_graced == 0) begin
       $error("FAIL: too few slice decisions, forced ends or abort grace ends");
     end else begin
