@@ -652,3 +652,30 @@ a repair reset around a load command.
        load, in the window shift, held through a load outside a run,
        released in the fetch of a load outside a run, before the setup
        load of an MBIST phase)
+   * - R5-12
+     - In the cycle in which a repair load outside a run fell due, STATUS.BUSY
+       was still low. A start event kept in that cycle, or a start kept
+       through a readout whose chain freed in that cycle, was then cancelled
+       by an IF_CTRL.ENABLE write that the register bank took in the same
+       cycle, with no abort, run or verdict.
+     - medium
+     - The key-on manager reports busy to the register bank from the cycle
+       in which a load outside a run falls due, so the bank refuses the
+       enable, CTRL.START, ATE_CTRL starts, configuration writes and repair
+       commands in that cycle as it does during the load. The pin o_busy is
+       unchanged (section 15.12 of the specification).
+     - ``unit-tb_nsn_kon_mb`` (start kept as a load falls due after a
+       passed run, start kept through a readout as the chain frees and the
+       load falls due, each with the bank's enable rule applied), proof
+       ``kon_keep_race``
+   * - R5-13
+     - An APB start and a rise of i_sm_start that reached the key-on
+       manager in the cycle in which a load fell due left a kept start
+       with the APB source and CTRL.CFG_SRC, although the APB start was
+       refused. The kept start later ran as an APB run.
+     - low
+     - A kept start records the source and register-run bit of its own pin
+       or TAP event, never those of an APB start that met it.
+     - ``unit-tb_nsn_kon_mb`` (APB register-run start and i_sm_start as a
+       load falls due: the APB start is refused and the kept start runs as
+       an OTP run of i_sm_start)

@@ -1952,15 +1952,19 @@ chain operation starts. The repair window addresses of memories at or
 above NUM_MEMS are unmapped.
 
 STATUS.BUSY is set during a run, as o_busy is, and also while a repair load
-outside a run or a readout holds the chain. CTRL.START and ATE_CTRL starts,
-configuration writes and commands are refused while it is set. o_busy shows
-runs alone, so it is never high together with o_done, and a readout after a
-run leaves o_done and the rails as they are.
+outside a run or a readout holds the chain. For a load outside a run it is
+set from the cycle in which the load falls due, one cycle before the state
+reaches LOAD. CTRL.START and ATE_CTRL starts, IF_CTRL.ENABLE, configuration
+writes and commands are refused while it is set. o_busy shows runs alone,
+so it is never high together with o_done, and a readout after a run leaves
+o_done and the rails as they are.
 
 A start event of i_sm_start or i_pwr_good that arrives during a repair load
 outside a run or a readout is kept, and the run starts when the chain is
-free. CTRL.ABORT or a rise of i_sm_abort cancels a kept start, and no run or
-verdict follows.
+free. A kept start runs with the source of its own event, also when a
+refused APB start reached the key-on manager in the same cycle. CTRL.ABORT
+or a rise of i_sm_abort cancels a kept start, and no run or verdict
+follows.
 
 Two verdict reasons are added to section 8.3: 14 MBIST (a memory with
 status 4 or 5, or a marked-read check failed) and 15 REP_LOAD (the repair

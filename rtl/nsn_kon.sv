@@ -288,6 +288,8 @@ module nsn_kon
   logic                     start_refused;
   start_src_e               start_src;
   logic                     start_reg_run;
+  start_src_e               event_src;
+  logic                     event_reg_run;
   logic                     cmd_accept;
   logic                     run_accept;
 
@@ -351,19 +353,28 @@ module nsn_kon
                       && !if_block;
   assign run_accept = start_accept || cmd_accept;
 
+  // pin and TAP start events
+  always_comb begin
+    event_reg_run = 1'b0;
+    if (sm_start_rise) begin
+      event_src = SRC_SM;
+    end else if (i_tap_start) begin
+      event_src     = SRC_TAP;
+      event_reg_run = i_tap_cfg_src;
+    end else begin
+      event_src = SRC_PWR_GOOD;
+    end
+  end
+
   // APB first, a kept start last
   always_comb begin
     start_reg_run = 1'b0;
     if (i_reg_start) begin
       start_src     = SRC_APB;
       start_reg_run = i_reg_cfg_src;
-    end else if (sm_start_rise) begin
-      start_src = SRC_SM;
-    end else if (i_tap_start) begin
-      start_src     = SRC_TAP;
-      start_reg_run = i_tap_cfg_src;
-    end else if (i_autostart && pwr_good_rise) begin
-      start_src = SRC_PWR_GOOD;
+    end else if (start_event) begin
+      start_src     = event_src;
+      start_reg_run = event_reg_run;
     end else if (pend_r) begin
       start_src     = pend_src_r;
       start_reg_run = pend_reg_run_r;
@@ -374,6 +385,7 @@ module nsn_kon
 
   // Start events during a load outside a run or a readout are kept. The
   // register bank refuses an APB start then, because the block reads busy.
+  // A kept start records its own event, not an APB start refused with it.
   assign start_keep = start_event && !abort_req && !if_block
                       && (load_out || (rest_state && (load_due || chain_hold)));
 
@@ -386,8 +398,8 @@ module nsn_kon
       pend_r <= 1'b0;
     end else if (start_keep && !pend_r) begin
       pend_r         <= 1'b1;
-      pend_src_r     <= start_src;
-      pend_reg_run_r <= start_reg_run;
+      pend_src_r     <= event_src;
+      pend_reg_run_r <= event_reg_run;
     end
   end
 
@@ -1277,7 +1289,9 @@ module nsn_kon
   assign o_done          = done_r;
   assign o_pass_rail     = pass_rail_r;
   assign o_fail_rail     = fail_rail_r;
-  assign o_busy          = busy_r || (state_r == KON_LOAD) || chain_hold;
+  // The bank reads busy from the cycle a load falls due, so it takes no
+  // enable, start or command in the cycle that a start event is kept.
+  assign o_busy          = busy_r || load_due || (state_r == KON_LOAD) || chain_hold;
   assign o_run_busy      = busy_r;
   assign o_reason        = reason_r;
   assign o_state         = state_r;

@@ -1466,6 +1466,104 @@ module tb_nsn_kon_mb;
   endtask
 
   // ==========================================================================
+  // Starts kept as a load falls due
+  // ==========================================================================
+  // The register bank takes IF_CTRL.ENABLE only with busy low after a passed
+  // run, and its enable register rises at the next edge. That rule is applied
+  // here to the cycle in which the start event is kept, so a bank that could
+  // take the enable then shows as a kept start lost without an abort.
+  bit enable_taken;
+
+  task automatic bank_enable_write();
+    #1;
+    enable_taken = !busy && done && pass_rail;
+    step();
+    if (enable_taken) begin
+      fail("busy low in the cycle a start was kept, the bank takes the enable");
+      if_enable = 1'b1;
+    end
+  endtask
+
+  task automatic expect_kept_run(string what);
+    wait_done();
+    expect_count("run starts", n_run_start, 1);
+    expect_count("fetches", n_fetch, 1);
+    expect_verdict(RSN_NONE);
+    if (source != SRC_SM) begin
+      fail($sformatf("%s: run source %s, expected SM", what, source.name()));
+    end
+    if (if_enable || if_active) begin
+      if_enable = 1'b0;
+      step(300);
+    end
+  endtask
+
+  task automatic kept_start_race_cases();
+    int unsigned wait_count;
+    begin_case("passed run before the kept-start races");
+    sm_start_edge();
+    wait_done();
+    expect_verdict(RSN_NONE);
+
+    begin_case("start kept as a load falls due, enable written with it");
+    sm_start_pin <= 1'b1;
+    step(2);
+    rep_reset();
+    #1;
+    if (!u_dut.sm_start_rise || !u_dut.load_due) begin
+      fail("start event missed the cycle in which the load fell due");
+    end
+    bank_enable_write();
+    sm_start_pin <= 1'b0;
+    expect_kept_run("enable with the due load");
+    expect_count("loads", n_load, 1);
+
+    begin_case("start kept through a readout, load due as the chain frees");
+    read_len = 60;
+    pulse_read_cmd();
+    step(5);
+    if (!chain_busy) begin
+      fail("readout not started");
+    end
+    sm_start_edge();
+    // the chain model drops its busy at the falling edge, so it is read
+    // just after that edge
+    wait_count = 0;
+    while (chain_busy && wait_count < 200) begin
+      step();
+      #1;
+      wait_count++;
+    end
+    rep_reset();
+    #1;
+    if (!u_dut.pend_r || !u_dut.load_due || u_dut.chain_hold) begin
+      fail("kept start or due load missing as the chain freed");
+    end
+    bank_enable_write();
+    expect_kept_run("enable as the chain frees");
+    expect_count("loads", n_load, 1);
+
+    // An APB start met by the due load is refused, and the pin start kept
+    // with it runs as an OTP run of i_sm_start.
+    begin_case("APB start and pin start as a load falls due");
+    sm_start_pin <= 1'b1;
+    step(2);
+    reg_start   <= 1'b1;
+    reg_cfg_src <= 1'b1;
+    rep_reset();
+    #1;
+    if (!u_dut.sm_start_rise || !u_dut.load_due) begin
+      fail("start event missed the cycle in which the load fell due");
+    end
+    step();
+    reg_start    <= 1'b0;
+    reg_cfg_src  <= 1'b0;
+    sm_start_pin <= 1'b0;
+    expect_kept_run("APB start with the pin start");
+    expect_count("refused starts", n_refused, 1);
+  endtask
+
+  // ==========================================================================
   // Test sequence
   // ==========================================================================
   int unsigned k;
@@ -2026,6 +2124,7 @@ module tb_nsn_kon_mb;
     dropped_command_cases();
     aborted_load_command_cases();
     rep_pin_cases();
+    kept_start_race_cases();
 
     if (errors != 0) begin
       $fatal(1, "FAIL tb_nsn_kon_mb: %0d errors", errors);
