@@ -26,7 +26,7 @@ PYTHON            ?= python3
 
 # Proofs that fail on the current RTL; they still run and must fail, and
 # each one is described in the known-issues table of the README.
-FORMAL_KNOWN_FAIL ?= kon_keep_race
+FORMAL_KNOWN_FAIL ?=
 
 FORMAL_PROOF_RUNS := $(addprefix formal-proof-,$(FORMAL_PROOFS))
 FORMAL_SVA_RUNS   := $(foreach t,$(FORMAL_SVA_TBS),$(addprefix formal-sva-$(t)-,$(FORMAL_SEEDS)))

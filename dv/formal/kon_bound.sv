@@ -698,11 +698,10 @@ module kon_bound
 
   // IF_CTRL.ENABLE is taken by the register bank only without busy and
   // after a passed run, and the kept-start proof needs that rule. The bank
-  // does not see a kept start, so it can take the enable in a cycle with a
-  // kept start or with the start event itself, and the enable then cancels
-  // the kept start. Unless RACE is set, the enable does not rise after such
-  // a cycle, so that the other kept-start properties are proved apart from
-  // that case.
+  // does not see a kept start, and the unit's busy must keep it from taking
+  // the enable in a cycle with a kept start or its start event. Unless RACE
+  // is set, the enable does not rise after such a cycle, so that the other
+  // kept-start properties are proved apart from that case.
   logic if_enable_q;
   logic done_q;
   logic pass_q;

@@ -3,7 +3,7 @@
 # ============================================================================
 
 # Bounded run from reset with the enable free to rise in the cycle of a
-# kept start. It fails while the register bank can take IF_CTRL.ENABLE
+# kept start. It fails when the register bank can take IF_CTRL.ENABLE
 # then.
 
 [options]
