@@ -527,10 +527,11 @@ as known issues in the README.
 
 The top-level lockout tests and the widened assertion testbench of the
 key-on bound found the first three cases below after the RTL review. The
-other four came from a reading of the key-on manager and the register bank
+next four came from a reading of the key-on manager and the register bank
 against the updated run control and repair load sections of the
-specification. The last case was found by a later lockout test that places
-a repair reset around a load command.
+specification. R5-11 was found by a later lockout test that places a
+repair reset around a load command, and the last two by the proof of the
+kept start with the in-field enable left free (kon_keep_race).
 
 .. list-table::
    :header-rows: 1
