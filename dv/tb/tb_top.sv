@@ -1690,19 +1690,23 @@ module tb_top;
       "rails":                                           test_rails();
       "runtime":                                         test_runtime();
       "if_session":                                      test_if_session();
+      // Each group is called in a fork of its own, which Verilator builds
+      // as a C++ function of its own. It inlines every task into the
+      // calling process, and the compiler takes several times longer on
+      // one function holding every group than on the groups apart.
       default: begin
         bit handled;
         handled = 1'b0;
-        run_tests_seq(test_name, handled);
-        if (!handled) run_tests_fence(test_name, handled);
-        if (!handled) run_tests_comp(test_name, handled);
-        if (!handled) run_tests_tap(test_name, handled);
-        if (!handled) run_tests_wdog(test_name, handled);
-        if (!handled) run_tests_if(test_name, handled);
-        if (!handled) run_tests_cov(test_name, handled);
-        if (!handled) run_tests_mb(test_name, handled);
-        if (!handled) run_tests_lock(test_name, handled);
-        if (!handled) run_tests_keep(test_name, handled);
+        fork run_tests_seq(test_name, handled); join
+        if (!handled) fork run_tests_fence(test_name, handled); join
+        if (!handled) fork run_tests_comp(test_name, handled); join
+        if (!handled) fork run_tests_tap(test_name, handled); join
+        if (!handled) fork run_tests_wdog(test_name, handled); join
+        if (!handled) fork run_tests_if(test_name, handled); join
+        if (!handled) fork run_tests_cov(test_name, handled); join
+        if (!handled) fork run_tests_mb(test_name, handled); join
+        if (!handled) fork run_tests_lock(test_name, handled); join
+        if (!handled) fork run_tests_keep(test_name, handled); join
         if (!handled) $fatal(1, "unknown test %s", test_name);
       end
     endcase
