@@ -19,6 +19,7 @@ rtl/nsn_tpx_ctrl_point.sv
 rtl/nsn_tpx_obs_point.sv
 rtl/nsn_fence.sv
 rtl/nsn_kon_slice.sv
+rtl/nsn_kon_rep.sv
 rtl/nsn_kon.sv
 rtl/nsn_fifo.sv
 rtl/nsn_secded.sv

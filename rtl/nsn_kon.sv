@@ -91,10 +91,8 @@ module nsn_kon
     output logic o_if_pass_rail,
     output logic o_if_fail_rail,
     output logic o_if_toggle,
-    // memory BIST and repair: content and repair source of the record
-    /* verilator lint_off UNUSEDSIGNAL */
+    // memory BIST and repair
     input mb_cfg_t i_mb_cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic i_rep_load_cmd,  // pulse
     input logic i_rep_load_tap,  // with i_rep_load_cmd
     input logic i_rep_read_cmd,  // pulse
@@ -213,30 +211,6 @@ module nsn_kon
   localparam logic [BLANK_W-1:0] BLANK_END = BLANK_W'(SYNC_DEPTH);
   localparam logic [GRACE_W-1:0] GRACE_END = GRACE_W'(GRACE_CYCLES);
 
-  typedef enum logic [3:0] {
-    KON_IDLE    = 4'd0,
-    KON_FENCE   = 4'd1,
-    KON_TOKEN   = 4'd2,
-    KON_TEST    = 4'd3,
-    KON_RELEASE = 4'd4,
-    KON_PRST    = 4'd5,
-    KON_DONE    = 4'd6,
-    KON_RECOVER = 4'd7,
-    KON_MBIST   = 4'd8,
-    KON_LOAD    = 4'd9
-  } kon_state_e;
-
-  // why a repair load is made
-  typedef enum logic [1:0] {
-    LOAD_REST = 2'd0,  // partition reset after power-up or a fence reset
-    LOAD_LOST = 2'd1,  // flag fell while the partition ran
-    LOAD_RUN  = 2'd2,  // end of a run
-    LOAD_CMD  = 2'd3   // load command
-  } load_e;
-
-  localparam logic [1:0] LOAD_SRC_OTP = 2'd1;
-  localparam logic [1:0] LOAD_SRC_WINDOW = 2'd2;
-
   typedef enum logic [1:0] {
     SOFT_SLOW = 2'd0,
     SOFT_MID  = 2'd1,
@@ -292,23 +266,30 @@ module nsn_kon
   logic                     event_reg_run;
   logic                     cmd_accept;
   logic                     run_accept;
+  logic                     start_keep;
+  logic                     pend_r;
+  start_src_e               pend_src_r;
+  logic                     pend_reg_run_r;
 
-  // repair state, see Repair loads
-  logic                     loaded_prev_r;
-  logic                     armed_r;
-  logic                     rep_rst_prev_r;
-  logic                     rep_rst_rise;
-  logic                     fuse_due_r;
-  logic                     fuse_end;
+  // run content and repair state, from u_rep
+  logic                     cmd_run;
+  logic                     mb_run;
+  logic                     lb_run;
+  logic                     mb_ok;
+  logic                     mb_stop;
+  logic                     desc_ready;
+  logic                     phase_end;
   logic                     need_load;
   logic                     lost_go;
   logic                     load_due;
   logic                     chain_hold;
   logic                     load_out;
-  logic                     start_keep;
-  logic                     pend_r;
-  start_src_e               pend_src_r;
-  logic                     pend_reg_run_r;
+  logic                     load_end;
+  load_e                    load_kind;
+  logic                     load_issued;
+  logic                     lost_end;
+  logic                     load_ded_evt;
+  logic                     rep_lost_evt;
 
   assign inputs_live = (blank_r == BLANK_END);
 
@@ -348,9 +329,6 @@ module nsn_kon
   assign start_accept = can_start && (start_req || pend_r) && !abort_req && !if_block;
   assign start_refused = i_reg_start && (!can_start || if_block);
 
-  // A load command is a short run, refused like a start
-  assign cmd_accept = can_start && i_rep_load_cmd && !start_req && !pend_r && !abort_req
-                      && !if_block;
   assign run_accept = start_accept || cmd_accept;
 
   // pin and TAP start events
@@ -444,21 +422,6 @@ module nsn_kon
   logic                     enter_hold;
   logic                     grant_taken;
   logic                     results_live;
-
-  // run content and memory BIST phase
-  logic                     cmd_r;
-  logic                     mb_run_r;
-  logic                     lb_run_r;
-  logic                     mb_ok_r;
-  logic                     mb_stop_r;
-  logic                     len_need;
-  logic                     len_go;
-  logic                     len_issued_r;
-  logic                     len_ok_r;
-  logic                     len_start_r;
-  logic                     phase_start_r;
-  logic                     mb_abort_r;
-  logic                     phase_end;
   logic                     lost_done;
 
   // ==========================================================================
@@ -523,42 +486,10 @@ module nsn_kon
   // after it.
   assign results_live = busy_r && !run_start_r;
 
-  assign desc_err_evt = (state_r == KON_FENCE) && !reg_run_r && !cmd_r && results_live
+  assign desc_err_evt = (state_r == KON_FENCE) && !reg_run_r && !cmd_run && results_live
                         && i_desc_err;
   assign stop_req     = busy_r && (abort_req || wdog_expiry);
   assign grant_taken  = (state_r == KON_TOKEN) && !stop_req && pwr_req_r && i_pwr_gnt;
-
-  // Run length check of a run with MBIST content, from the record in force.
-  // An OTP run's record is written with the descriptor done, so it is read
-  // from the cycle after it, when desc_ok_r is set.
-  logic desc_ready;
-
-  assign len_need        = content_has_mbist(i_mb_cfg.content);
-  assign len_go          = (state_r == KON_FENCE) && results_live && !cmd_r && !stop_req
-                           && !desc_err_evt && (reg_run_r || desc_ok_r) && len_need
-                           && !len_issued_r;
-  assign len_refused_evt = (state_r == KON_FENCE) && len_issued_r && i_len_done && i_len_refused;
-  assign desc_ready      = (reg_run_r || desc_ok_r) && (!len_need || len_ok_r);
-  assign phase_end       = (state_r == KON_MBIST) && (i_phase_done || force_end);
-
-  // repair load handshake, see Repair loads
-  load_e               load_kind_r;
-  logic                load_end;
-  logic                load_issued_r;
-  logic                load_go;
-  logic                load_start_r;
-  logic [         1:0] load_src_r;
-  logic                giveup_evt;
-  logic                giveup_sent_r;
-  logic                giveup_r;
-  logic                load_quit;
-  logic [  WDOG_W-1:0] load_left_r;
-  logic                load_left_end;
-  logic                lost_end_r;
-  logic                enter_load;
-  logic                read_go;
-  logic                read_start_r;
-
 
   always_comb begin
     state_nxt   = state_r;
@@ -584,7 +515,7 @@ module nsn_kon
           state_nxt = KON_LOAD;
         end else if (hold_end) begin
           fence_open = 1'b1;
-          state_nxt  = lost_end_r ? KON_DONE : KON_IDLE;
+          state_nxt  = lost_end ? KON_DONE : KON_IDLE;
         end
       end
       KON_FENCE: begin
@@ -596,7 +527,7 @@ module nsn_kon
             fence_open = 1'b1;
             state_nxt  = KON_DONE;
           end
-        end else if (fence_ack && cmd_r) begin
+        end else if (fence_ack && cmd_run) begin
           state_nxt = KON_LOAD;
         end else if (fence_ack && desc_ready) begin
           state_nxt = KON_TOKEN;
@@ -606,12 +537,12 @@ module nsn_kon
         if (stop_req) begin
           state_nxt = KON_RELEASE;
         end else if (grant_taken) begin
-          state_nxt = mb_run_r ? KON_MBIST : KON_TEST;
+          state_nxt = mb_run ? KON_MBIST : KON_TEST;
         end
       end
       KON_MBIST: begin
         if (phase_end) begin
-          state_nxt = (lb_run_r && !mb_stop_r && !stop_req) ? KON_TEST : KON_RELEASE;
+          state_nxt = (lb_run && !mb_stop && !stop_req) ? KON_TEST : KON_RELEASE;
         end
       end
       KON_TEST: begin
@@ -642,7 +573,7 @@ module nsn_kon
             fence_close = 1'b0;
             fence_open  = 1'b1;
             state_nxt   = KON_DONE;
-          end else if ((load_kind_r == LOAD_RUN) || (load_kind_r == LOAD_CMD)) begin
+          end else if ((load_kind == LOAD_RUN) || (load_kind == LOAD_CMD)) begin
             state_nxt = KON_PRST;
           end else begin
             state_nxt = KON_RECOVER;
@@ -675,174 +606,76 @@ module nsn_kon
   end
 
   // ==========================================================================
-  // Memory BIST phase
+  // Repair loads and memory BIST phase
   // ==========================================================================
-  // The content is taken when the run leaves the descriptor check. The
-  // phase runs after the grant with test mode off and the fence closed, so
-  // the partition is held in reset.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cmd_r         <= 1'b0;
-      mb_run_r      <= 1'b0;
-      lb_run_r      <= 1'b1;
-      mb_ok_r       <= 1'b0;
-      mb_stop_r     <= 1'b0;
-      len_issued_r  <= 1'b0;
-      len_ok_r      <= 1'b0;
-      len_start_r   <= 1'b0;
-      phase_start_r <= 1'b0;
-      mb_abort_r    <= 1'b0;
-    end else begin
-      len_start_r   <= len_go;
-      phase_start_r <= (state_nxt == KON_MBIST) && (state_r != KON_MBIST);
-      mb_abort_r    <= (state_r == KON_MBIST) && stop_req && !mb_stop_r && !i_phase_done;
-      if (run_accept) begin
-        cmd_r        <= cmd_accept;
-        mb_run_r     <= 1'b0;
-        lb_run_r     <= 1'b1;
-        mb_ok_r      <= 1'b0;
-        mb_stop_r    <= 1'b0;
-        len_issued_r <= 1'b0;
-        len_ok_r     <= 1'b0;
-      end else begin
-        if (len_go) begin
-          len_issued_r <= 1'b1;
-        end
-        if ((state_r == KON_FENCE) && len_issued_r && i_len_done && !i_len_refused) begin
-          len_ok_r <= 1'b1;
-        end
-        if ((state_r == KON_FENCE) && (state_nxt == KON_TOKEN)) begin
-          mb_run_r <= content_has_mbist(i_mb_cfg.content);
-          lb_run_r <= content_has_lbist(i_mb_cfg.content);
-        end
-        if ((state_r == KON_MBIST) && stop_req) begin
-          mb_stop_r <= 1'b1;
-        end
-        if ((state_r == KON_MBIST) && i_phase_done && !i_phase_fail && !mb_stop_r) begin
-          mb_ok_r <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Repair loads
-  // ==========================================================================
-  // A repair register changes only with the partition held in reset, so
-  // every load waits in LOAD for the fence acknowledge with test mode off.
-  // After a load another is asked for only once the flag has been seen set,
-  // a run has started or the repair reset has been released. A repair reset
-  // held low therefore does not load in a loop.
-  //
-  // A repair reset also leaves a load from OTP due, because the window load
-  // of a load command sets the flag without the fused repair. Any other
-  // load of the manager's own meets it, and so does the setup load of an
-  // MBIST phase, which follows REP_SRC.
-  assign rep_rst_rise  = i_rep_rst_n && !rep_rst_prev_r;
-  assign fuse_end      = (load_end && (load_kind_r != LOAD_CMD))
-                         || ((state_r == KON_MBIST) && i_phase_done
-                             && (rep_src_value(i_mb_cfg.rep_src) != REP_SRC_CURRENT));
-  assign need_load     = (!i_loaded || fuse_due_r) && armed_r;
-  assign chain_hold    = read_start_r || i_chain_busy;
-  assign lost_go       = ((state_r == KON_IDLE) || (state_r == KON_DONE)) && need_load
-                         && !fence_ack && !if_part_hold;
-  assign load_due      = lost_go || ((state_r == KON_RECOVER) && need_load);
-  assign load_out      = (state_r == KON_LOAD) && !busy_r;
-  assign enter_load    = (state_nxt == KON_LOAD) && (state_r != KON_LOAD);
-  assign load_left_end = (load_left_r == '0);
-
-  assign load_go       = (state_r == KON_LOAD) && fence_ack && !test_mode_r && !load_issued_r
-                         && !giveup_sent_r && !giveup_evt && !chain_hold;
-
-  // Outside a run the start limit bounds a load and GRACE_CYCLES the wait
-  // after the give-up; inside a run the run's watchdog and grace do.
-  assign giveup_evt    = (state_r == KON_LOAD) && !giveup_sent_r
-                         && !(load_issued_r && i_load_done)
-                         && (busy_r ? wdog_expiry : load_left_end);
-  assign load_quit     = (state_r == KON_LOAD) && giveup_sent_r
-                         && (!load_issued_r || (busy_r ? force_end : load_left_end));
-  assign load_end      = (state_r == KON_LOAD) && ((load_issued_r && i_load_done) || load_quit);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      loaded_prev_r  <= 1'b0;
-      rep_rst_prev_r <= 1'b1;
-      armed_r        <= 1'b1;
-      fuse_due_r     <= 1'b0;
-      load_kind_r    <= LOAD_REST;
-      load_issued_r  <= 1'b0;
-      load_start_r   <= 1'b0;
-      load_src_r     <= LOAD_SRC_OTP;
-      giveup_sent_r  <= 1'b0;
-      giveup_r       <= 1'b0;
-      load_left_r    <= '0;
-      lost_end_r     <= 1'b0;
-    end else begin
-      loaded_prev_r  <= i_loaded;
-      rep_rst_prev_r <= i_rep_rst_n;
-      load_start_r   <= load_go;
-      giveup_r       <= giveup_evt;
-
-      if (load_go) begin
-        armed_r <= 1'b0;
-      end else if (i_loaded || run_accept || rep_rst_rise) begin
-        armed_r <= 1'b1;
-      end
-
-      if (!i_rep_rst_n) begin
-        fuse_due_r <= 1'b1;
-      end else if (fuse_end) begin
-        fuse_due_r <= 1'b0;
-      end
-
-      if (enter_load) begin
-        unique case (state_r)
-          KON_FENCE:   load_kind_r <= LOAD_CMD;
-          KON_PRST:    load_kind_r <= LOAD_RUN;
-          KON_RECOVER: load_kind_r <= LOAD_REST;
-          default:     load_kind_r <= LOAD_LOST;
-        endcase
-        load_issued_r <= 1'b0;
-        giveup_sent_r <= 1'b0;
-        load_left_r   <= i_start_wdog;
-      end else begin
-        if (load_go) begin
-          load_issued_r <= 1'b1;
-          load_src_r    <= (load_kind_r == LOAD_CMD) ? LOAD_SRC_WINDOW : LOAD_SRC_OTP;
-        end
-        if (giveup_evt) begin
-          giveup_sent_r <= 1'b1;
-          load_left_r   <= WDOG_W'(GRACE_CYCLES);
-        end else if (!load_left_end) begin
-          load_left_r <= load_left_r - WDOG_W'(1);
-        end
-      end
-
-      if (lost_go) begin
-        lost_end_r <= 1'b1;
-      end else if (run_accept || lost_done) begin
-        lost_end_r <= 1'b0;
-      end
-    end
-  end
-
-  // Readout between runs; a start or a load waits for the chain. A readout
-  // that meets an abort is dropped, as a load command is, even when the abort
-  // finds no run to end.
-  assign read_go = i_rep_read_cmd && can_start && !start_req && !pend_r && !abort_req
-                   && !i_rep_load_cmd && !if_block;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      read_start_r <= 1'b0;
-    end else begin
-      read_start_r <= read_go;
-    end
-  end
-
-  // A command that meets a start, an abort or a due load is not taken. The
-  // register bank has already answered it, so the loss is flagged instead.
-  assign o_cmd_dropped = (i_rep_load_cmd && !cmd_accept) || (i_rep_read_cmd && !read_go);
+  nsn_kon_rep #(
+      .GRACE_CYCLES(GRACE_CYCLES)
+  ) u_rep (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_mb_cfg      (i_mb_cfg),
+      .i_start_wdog  (i_start_wdog),
+      .i_state       (state_r),
+      .i_state_nxt   (state_nxt),
+      .i_busy        (busy_r),
+      .i_test_mode   (test_mode_r),
+      .i_fence_ack   (fence_ack),
+      .i_reg_run     (reg_run_r),
+      .i_desc_ok     (desc_ok_r),
+      .i_results_live(results_live),
+      .i_desc_err_evt(desc_err_evt),
+      .i_stop_req    (stop_req),
+      .i_wdog_expiry (wdog_expiry),
+      .i_force_end   (force_end),
+      .i_run_accept  (run_accept),
+      .i_lost_done   (lost_done),
+      .i_can_start   (can_start),
+      .i_start_req   (start_req),
+      .i_pend        (pend_r),
+      .i_abort_req   (abort_req),
+      .i_if_block    (if_block),
+      .i_if_part_hold(if_part_hold),
+      .i_rep_load_cmd(i_rep_load_cmd),
+      .i_rep_read_cmd(i_rep_read_cmd),
+      .o_cmd_accept  (cmd_accept),
+      .o_cmd_dropped (o_cmd_dropped),
+      .o_read_start  (o_read_start),
+      .i_chain_busy  (i_chain_busy),
+      .o_cmd         (cmd_run),
+      .o_mb_run      (mb_run),
+      .o_lb_run      (lb_run),
+      .o_mb_ok       (mb_ok),
+      .o_mb_stop     (mb_stop),
+      .o_desc_ready  (desc_ready),
+      .o_len_refused (len_refused_evt),
+      .o_phase_end   (phase_end),
+      .o_len_start   (o_len_start),
+      .o_mb_run_start(o_mb_run_start),
+      .o_phase_start (o_phase_start),
+      .o_mb_abort    (o_mb_abort),
+      .i_len_done    (i_len_done),
+      .i_len_refused (i_len_refused),
+      .i_phase_done  (i_phase_done),
+      .i_phase_fail  (i_phase_fail),
+      .o_need_load   (need_load),
+      .o_lost_go     (lost_go),
+      .o_load_due    (load_due),
+      .o_chain_hold  (chain_hold),
+      .o_load_out    (load_out),
+      .o_load_end    (load_end),
+      .o_load_kind   (load_kind),
+      .o_load_issued (load_issued),
+      .o_lost_end    (lost_end),
+      .o_load_ded    (load_ded_evt),
+      .o_rep_lost    (rep_lost_evt),
+      .o_load_start  (o_load_start),
+      .o_load_src    (o_load_src),
+      .o_load_giveup (o_load_giveup),
+      .i_load_done   (i_load_done),
+      .i_load_ded    (i_load_ded),
+      .i_loaded      (i_loaded),
+      .i_rep_rst_n   (i_rep_rst_n)
+  );
 
   // ==========================================================================
   // Token, test mode and sequencer
@@ -932,18 +765,9 @@ module nsn_kon
   logic    pass_end;
   logic    fail_end;
   logic    lb_good;
-  logic    load_ded_evt;
   logic    phase_fail_evt;
-  logic    rep_lost_evt;
 
-  // A record DED fails the run that loaded it: kon's own load, or the
-  // phase's reload from OTP with the fuses as repair source.
-  assign load_ded_evt   = busy_r && i_load_ded
-                          && (((state_r == KON_LOAD) && load_issued_r && i_load_done)
-                              || ((state_r == KON_MBIST) && i_phase_done
-                                  && (rep_src_value(i_mb_cfg.rep_src) == REP_SRC_FUSES)));
   assign phase_fail_evt = (state_r == KON_MBIST) && i_phase_done && i_phase_fail;
-  assign rep_lost_evt   = busy_r && loaded_prev_r && !i_loaded;
   assign lb_good        = seq_ok_r && final_ok_r;
 
   // first cause of this cycle
@@ -980,17 +804,17 @@ module nsn_kon
   always_comb begin
     if (reason_run != RSN_NONE) begin
       reason_end = reason_run;
-    end else if (cmd_r) begin
+    end else if (cmd_run) begin
       reason_end = RSN_REP_LOAD;
     end else if (!desc_ok_r) begin
       reason_end = RSN_DESC_INVALID;
-    end else if (mb_run_r && !mb_ok_r) begin
+    end else if (mb_run && !mb_ok) begin
       reason_end = RSN_ABORT;
-    end else if (lb_run_r && !seq_ok_r) begin
+    end else if (lb_run && !seq_ok_r) begin
       reason_end = RSN_ABORT;
-    end else if (lb_run_r && !final_cmp_en_r) begin
+    end else if (lb_run && !final_cmp_en_r) begin
       reason_end = RSN_NO_GOLDEN;
-    end else if (lb_run_r && !final_ok_r) begin
+    end else if (lb_run && !final_ok_r) begin
       reason_end = RSN_FINAL_FAIL;
     end else begin
       reason_end = RSN_NONE;
@@ -1013,10 +837,10 @@ module nsn_kon
 
   // The two rails are computed from opposite forms of the same conditions
   // and kept in separate flops, so a single fault cannot show a pass.
-  assign pass_end = (reason_run == RSN_NONE) && !cmd_r && desc_ok_r && (!mb_run_r || mb_ok_r)
-                    && (!lb_run_r || lb_good);
-  assign fail_end = (reason_run != RSN_NONE) || cmd_r || !desc_ok_r || (mb_run_r && !mb_ok_r)
-                    || (lb_run_r && !lb_good);
+  assign pass_end = (reason_run == RSN_NONE) && !cmd_run && desc_ok_r && (!mb_run || mb_ok)
+                    && (!lb_run || lb_good);
+  assign fail_end = (reason_run != RSN_NONE) || cmd_run || !desc_ok_r || (mb_run && !mb_ok)
+                    || (lb_run && !lb_good);
 
   always_comb begin
     pass_rail_nxt = pass_rail_r;
@@ -1299,14 +1123,6 @@ module nsn_kon
   assign o_run_start     = run_start_r || if_run_start;
   assign o_if_active     = if_session;
   assign o_start_refused = refused_r;
-  assign o_len_start     = len_start_r;
-  assign o_mb_run_start  = len_start_r;
-  assign o_phase_start   = phase_start_r;
-  assign o_mb_abort      = mb_abort_r;
-  assign o_load_start    = load_start_r;
-  assign o_load_src      = load_src_r;
-  assign o_load_giveup   = giveup_r;
-  assign o_read_start    = read_start_r;
 
   // ==========================================================================
   // Assertions
@@ -1388,7 +1204,7 @@ module nsn_kon
   a_busy_states :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     busy_r == ((state_r inside {KON_FENCE, KON_TOKEN, KON_MBIST, KON_TEST, KON_RELEASE, KON_PRST})
-               || ((state_r == KON_LOAD) && (load_kind_r inside {LOAD_RUN, LOAD_CMD}))));
+               || ((state_r == KON_LOAD) && (load_kind inside {LOAD_RUN, LOAD_CMD}))));
 
   a_seq_start_in_test :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1417,72 +1233,24 @@ module nsn_kon
   // memory BIST phase: only inside a grant, fenced, test mode off
   a_phase_in_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    phase_start_r |-> (state_r == KON_MBIST) && pwr_req_r && i_pwr_gnt && mb_run_r);
+    o_phase_start |-> (state_r == KON_MBIST) && pwr_req_r && i_pwr_gnt && mb_run);
 
   a_mbist_fenced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_axi_rst_n)
     (state_r == KON_MBIST) |-> fence_ack && !test_mode_r && pwr_req_r && !o_part_rst_n);
 
-  a_mb_abort_in_phase :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    mb_abort_r |-> (state_r == KON_MBIST) && mb_stop_r);
-
-  a_len_in_fence :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    len_start_r |-> (state_r == KON_FENCE) && !cmd_r);
-
-  a_token_after_len :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == KON_FENCE) && (state_nxt == KON_TOKEN) && len_need |-> len_ok_r);
-
   // repair loads: partition in reset, fence closed, one at a time
   a_load_fenced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_axi_rst_n)
-    load_start_r |-> (state_r == KON_LOAD) && fence_ack && !o_test_mode && !o_part_rst_n);
+    o_load_start |-> (state_r == KON_LOAD) && fence_ack && !o_test_mode && !o_part_rst_n);
 
   a_load_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_axi_rst_n)
-    (state_r == KON_LOAD) && load_issued_r |-> fence_ack && !o_part_rst_n);
-
-  a_load_src :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    load_start_r |-> load_src_r == ((load_kind_r == LOAD_CMD) ? LOAD_SRC_WINDOW : LOAD_SRC_OTP));
-
-  a_giveup_in_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) giveup_r |-> (state_r == KON_LOAD));
-
-  a_read_at_rest :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    read_start_r |-> !busy_r && (state_r inside {KON_IDLE, KON_DONE, KON_RECOVER}));
-
-  // every repair command is either carried out or flagged
-  a_cmd_fate :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rep_load_cmd || i_rep_read_cmd |-> (cmd_accept || read_go) != o_cmd_dropped);
+    (state_r == KON_LOAD) && load_issued |-> fence_ack && !o_part_rst_n);
 
   a_no_start_in_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == KON_LOAD) |-> !run_accept);
-
-  // A load outside a run ends within START_WDOG + GRACE_CYCLES + 2 cycles
-  logic [WDOG_W+1:0] load_age_r;
-  logic [WDOG_W+1:0] load_bound_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      load_age_r   <= '0;
-      load_bound_r <= '0;
-    end else if (enter_load) begin
-      load_age_r   <= '0;
-      load_bound_r <= (WDOG_W + 2)'(i_start_wdog) + (WDOG_W + 2)'(GRACE_CYCLES + 2);
-    end else if (state_r == KON_LOAD) begin
-      load_age_r <= load_age_r + (WDOG_W + 2)'(1);
-    end
-  end
-
-  a_load_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    load_out |-> load_age_r <= load_bound_r);
 
   a_div_not_faster :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -105,6 +105,28 @@ package nsn_pkg;
     SRC_TAP      = 2'd3
   } start_src_e;
 
+  // Key-on manager states, shared by its run control and repair units
+  typedef enum logic [3:0] {
+    KON_IDLE    = 4'd0,
+    KON_FENCE   = 4'd1,
+    KON_TOKEN   = 4'd2,
+    KON_TEST    = 4'd3,
+    KON_RELEASE = 4'd4,
+    KON_PRST    = 4'd5,
+    KON_DONE    = 4'd6,
+    KON_RECOVER = 4'd7,
+    KON_MBIST   = 4'd8,
+    KON_LOAD    = 4'd9
+  } kon_state_e;
+
+  // why a repair load is made
+  typedef enum logic [1:0] {
+    LOAD_REST = 2'd0,  // partition reset after power-up or a fence reset
+    LOAD_LOST = 2'd1,  // flag fell while the partition ran
+    LOAD_RUN  = 2'd2,  // end of a run
+    LOAD_CMD  = 2'd3   // load command
+  } load_e;
+
   // ==========================================================================
   // Configuration record
   // ==========================================================================

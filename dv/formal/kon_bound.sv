@@ -397,8 +397,8 @@ module kon_bound
 
   assign run_busy    = u_kon.busy_r;
   assign fired       = u_kon.wdog_fired_r;
-  assign giveup_sent = u_kon.giveup_sent_r;
-  assign load_issued = u_kon.load_issued_r;
+  assign giveup_sent = u_kon.u_rep.giveup_sent_r;
+  assign load_issued = u_kon.u_rep.load_issued_r;
   assign wdog_left   = span_t'(u_kon.wdog_left_r);
   assign grace_left  = span_t'(GRACE) - span_t'(u_kon.grace_r);
   assign wdog_end    = age + wdog_left + span_t'(GRACE + 3) + hold;
@@ -448,7 +448,7 @@ module kon_bound
   assign load_limit     = load_entry ? age_t'(start_wdog_q) : load_limit_r;
   assign load_age_span  = span_t'(load_age);
   assign load_end_limit = span_t'(load_limit) + span_t'(GRACE + 2);
-  assign load_left      = span_t'(u_kon.load_left_r);
+  assign load_left      = span_t'(u_kon.u_rep.load_left_r);
 
   always @(posedge clk) begin
     state_q <= state;
@@ -746,7 +746,7 @@ module kon_bound
     // A run is busy exactly in the run states and in the loads it makes.
     check[2]  = run_busy == ((state inside {ST_FENCE, ST_TOKEN, ST_MBIST, ST_TEST, ST_RELEASE,
                                             ST_PRST})
-                             || (state == ST_LOAD && u_kon.load_kind_r[1]));
+                             || (state == ST_LOAD && u_kon.u_rep.load_kind_r[1]));
     // An expiry leaves FENCE and TOKEN in its own cycle.
     check[3]  = !(run_busy && (state inside {ST_FENCE, ST_TOKEN}) && fired);
     // The grace count stops at the forced end.
@@ -812,7 +812,7 @@ module kon_bound
 
     // Load lemmas: the limit counter, the copies and the age track each
     // other until the give-up, and the grace after it.
-    check[33] = u_kon.load_left_r <= WDOG_W'(WDOG_LIMIT > GRACE ? WDOG_LIMIT : GRACE);
+    check[33] = u_kon.u_rep.load_left_r <= WDOG_W'(WDOG_LIMIT > GRACE ? WDOG_LIMIT : GRACE);
     check[34] = load_limit_r <= age_t'(WDOG_LIMIT);
     check[35] = !load_out || giveup_sent || (load_age_span + load_left == span_t'(load_limit) + span_t'(1));
     check[36] = !load_out || !giveup_sent || !load_issued
@@ -839,7 +839,7 @@ module kon_bound
                 || !closing_r;
     // An expiry leaves the watchdog at 0, and in MBIST stops the phase.
     check[47] = !fired || (u_kon.wdog_left_r == '0);
-    check[48] = !(state == ST_MBIST && fired) || u_kon.mb_stop_r;
+    check[48] = !(state == ST_MBIST && fired) || u_kon.u_rep.mb_stop_r;
     // Both managers hold a state code of their own.
     check[44] = (state <= ST_LOAD) && (slice_state <= IF_END);
     // The key-on manager's test mode is on only in TEST and RELEASE.
@@ -858,7 +858,7 @@ module kon_bound
     // a readout or a load outside a run, and only with o_busy.
     check[55] = (run_busy_out == (waiting && !done)) && (!run_busy_out || busy)
                 && (!run_busy_out || !(state inside {ST_IDLE, ST_DONE, ST_RECOVER, ST_LOAD})
-                    || (state == ST_LOAD && u_kon.load_kind_r[1]));
+                    || (state == ST_LOAD && u_kon.u_rep.load_kind_r[1]));
   end
 
   always_comb begin
@@ -970,9 +970,10 @@ module kon_bound
       c_cut_prst :       cover (slice_state == IF_PRST && slice_cut);
       c_resume_end :     cover (slice_state == IF_WAIT && slice_state_q == IF_RESUME);
       c_verdict_slice :  cover (done && u_kon.u_slice.slices_r != '0);
-      c_verdict_mbist :  cover (done && u_kon.mb_run_r && u_kon.lb_run_r && state_q == ST_PRST);
+      c_verdict_mbist :  cover (done && u_kon.u_rep.mb_run_r && u_kon.u_rep.lb_run_r
+                                && state_q == ST_PRST);
       c_run_load :       cover (run_busy && state == ST_PRST && state_q == ST_LOAD);
-      c_verdict_cmd :    cover (done && u_kon.cmd_r && state_q == ST_PRST);
+      c_verdict_cmd :    cover (done && u_kon.u_rep.cmd_r && state_q == ST_PRST);
       c_load_out_quit :  cover (load_out && giveup_sent && load_issued);
       c_load_dropped :   cover (rep_load_cmd && cmd_dropped);
       c_read_dropped :   cover (rep_read_cmd && cmd_dropped);

@@ -474,7 +474,7 @@ module tb_kon_bound_sva;
     if (rst_n && !u_kon.busy_r && load_giveup) begin
       out_quits <= out_quits + 1;
     end
-    if (rst_n && done && !done_q && u_kon.cmd_r) begin
+    if (rst_n && done && !done_q && u_kon.u_rep.cmd_r) begin
       cmd_verdicts <= cmd_verdicts + 1;
     end
   end
@@ -530,7 +530,7 @@ module tb_kon_bound_sva;
     if (rst_n && cmd_refused_q && u_kon.run_start_r) begin
       $error("FAIL: load command taken while busy or in-field testing was on");
       cmd_errors <= cmd_errors + 1;
-    end else if (rst_n && done && !done_q && u_kon.cmd_r && pass_rail) begin
+    end else if (rst_n && done && !done_q && u_kon.u_rep.cmd_r && pass_rail) begin
       $error("FAIL: load command ended with the pass rail");
       cmd_errors <= cmd_errors + 1;
     end
