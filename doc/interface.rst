@@ -1871,11 +1871,14 @@ partition runs. Any load of the key-on manager other than a load command
 meets it, also one that is given up, and so does the setup load of an MBIST
 phase with REP_SRC off or fuses (section 15.9). The window load of a load
 command does not, so a load command that meets i_rep_rst_n ends with a load
-from OTP after the window load. After a load the key-on manager makes
-another only once the flag has been set, a run has started or i_rep_rst_n
-has been released. A repair reset held low therefore gives one load while
-asserted, one at the end of each run started meanwhile and one after its
-release, and does not load in a loop.
+from OTP after the window load. The due load belongs to the repair reset
+and is kept through i_rst_n. A block reset between the window load and the
+load from OTP therefore does not leave the partition on the window's
+repair. After a load the key-on manager makes another only once the flag
+has been set, a run has started or i_rep_rst_n has been released. A repair
+reset held low therefore gives one load while asserted, one at the end of
+each run started meanwhile and one after its release, and does not load in
+a loop.
 
 A load outside a run that does not end within START_WDOG cycles is given
 up: the flag is set, MB_STATUS.REP_TIMEOUT is set and the partition is
@@ -2057,8 +2060,9 @@ i_rst_n         The bus strobes and o_mb_en go low in the reset, so the
                 LOADED, REP_DED, REP_TIMEOUT and SOFT_SEEN are kept. The
                 partition stays in reset behind the closed fence and is
                 released as section 4 states, without a repair load when
-                LOADED is set. A load cut by the reset is made again before
-                the release.
+                LOADED is set and no load from OTP is due after i_rep_rst_n
+                (section 15.10). A load cut by the reset is made again
+                before the release.
 i_axi_rst_n     A run continues, and its MBIST phase gives the same bus
                 operations and results as without the reset. Outside a run
                 the partition is reset as section 4 states, and a repair

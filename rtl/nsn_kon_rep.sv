@@ -293,7 +293,6 @@ module nsn_kon_rep
       loaded_prev_r  <= 1'b0;
       rep_rst_prev_r <= 1'b1;
       armed_r        <= 1'b1;
-      fuse_due_r     <= 1'b0;
       load_kind_r    <= LOAD_REST;
       load_issued_r  <= 1'b0;
       load_start_r   <= 1'b0;
@@ -312,12 +311,6 @@ module nsn_kon_rep
         armed_r <= 1'b0;
       end else if (i_loaded || run_accept || rep_rst_rise) begin
         armed_r <= 1'b1;
-      end
-
-      if (!i_rep_rst_n) begin
-        fuse_due_r <= 1'b1;
-      end else if (fuse_end) begin
-        fuse_due_r <= 1'b0;
       end
 
       if (enter_load) begin
@@ -348,6 +341,17 @@ module nsn_kon_rep
       end else if (run_accept || i_lost_done) begin
         lost_end_r <= 1'b0;
       end
+    end
+  end
+
+  // The due load from OTP is set by the repair reset and cleared only by a
+  // load that meets it. A block reset keeps it, because the window load of a
+  // load command may already have set the flag.
+  always_ff @(posedge i_clk) begin
+    if (!i_rep_rst_n) begin
+      fuse_due_r <= 1'b1;
+    end else if (i_rst_n && fuse_end) begin
+      fuse_due_r <= 1'b0;
     end
   end
 

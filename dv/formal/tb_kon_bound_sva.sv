@@ -446,7 +446,17 @@ module tb_kon_bound_sva;
 
   assign chain_busy = load_busy_r || (read_left != 0);
 
-  assign rep_rst_n = (rep_rst_left == 0);
+  // The repair reset is also low at power-up, as the partition's power-on
+  // reset, until the first release of the block reset.
+  logic rep_por_n = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      rep_por_n <= 1'b1;
+    end
+  end
+
+  assign rep_rst_n = rep_por_n && (rep_rst_left == 0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -28,6 +28,9 @@ module tb_nsn_kon;
   logic                      clk;
   logic                      rst_n;
   logic                      axi_rst_n;
+  logic                      rep_rst_n;
+  logic                      load_start;
+  logic                      load_done;
   cfg_t                      cfg;
   logic       [  WDOG_W-1:0] start_wdog;
   logic       [  WDOG_W-1:0] run_wdog;
@@ -232,7 +235,7 @@ module tb_nsn_kon;
       .o_if_pass_rail    (if_pass_rail),
       .o_if_fail_rail    (if_fail_rail),
       .o_if_toggle       (if_toggle),
-      // memory BIST and repair: LBIST content, repair loaded, no command
+      // memory BIST and repair: LBIST content, the power-up load alone, no command
       .i_tap_cfg_src     (1'b0),
       .i_mb_cfg          ('0),
       .i_rep_load_cmd    (1'b0),
@@ -246,13 +249,13 @@ module tb_nsn_kon;
       .o_mb_abort        (),
       .i_phase_done      (1'b0),
       .i_phase_fail      (1'b0),
-      .o_load_start      (),
+      .o_load_start      (load_start),
       .o_load_src        (),
       .o_load_giveup     (),
-      .i_load_done       (1'b0),
+      .i_load_done       (load_done),
       .i_load_ded        (1'b0),
       .i_loaded          (1'b1),
-      .i_rep_rst_n       (1'b1),
+      .i_rep_rst_n       (rep_rst_n),
       .o_read_start      (),
       .i_chain_busy      (1'b0),
       .i_part_awid     ('0),
@@ -371,6 +374,27 @@ module tb_nsn_kon;
   localparam int unsigned DESC_DED_ERR = 1;
   localparam int unsigned DESC_INVALID = 2;
   localparam int unsigned DESC_NEVER = 3;
+
+  // Repair loads: the repair reset at power-up leaves one load from OTP due,
+  // which ends a cycle after its start. The flag reads set throughout, as it
+  // does after that load.
+  int unsigned loads;
+  bit          repaired;
+
+  initial begin
+    loads    = 0;
+    repaired = 1'b0;
+  end
+
+  always @(negedge clk) begin
+    load_done <= load_start;
+    if (load_start) begin
+      loads++;
+    end
+    if (load_done) begin
+      repaired = 1'b1;
+    end
+  end
 
   localparam int unsigned GNT_NORMAL = 0;
   localparam int unsigned GNT_NEVER = 1;
@@ -1017,11 +1041,15 @@ module tb_nsn_kon;
       if (pwr_req && !pwr_req_d && pwr_gnt) begin
         fail("token requested with the grant high");
       end
-      if ((busy || if_active) !== run_active) begin
+      // the power-up load reads busy outside a run
+      if (repaired && ((busy || if_active) !== run_active)) begin
         fail("run active differs from busy or session");
       end
-      if (busy && !part_rst_n && !in_system) begin
+      if (repaired && busy && !part_rst_n && !in_system) begin
         fail("partition held by a run outside the in-system window");
+      end
+      if (loads > 1) begin
+        fail("repair load after the power-up load");
       end
       if (test_mode && !in_system) begin
         fail("test mode outside the in-system window");
@@ -1580,6 +1608,7 @@ module tb_nsn_kon;
   initial begin
     rst_n        = 1'b0;
     axi_rst_n    = 1'b0;
+    rep_rst_n    = 1'b0;
     autostart    = 1'b1;
     pwr_good_pin = 1'b1;
     sm_start_pin = 1'b0;
@@ -1610,8 +1639,12 @@ module tb_nsn_kon;
     begin_case("power-up, pwr_good high");
     axi_rst_n <= 1'b1;
     rst_n     <= 1'b1;
+    rep_rst_n <= 1'b1;
     wait_state(ST_RECOVER, 20);
     wait_state(ST_IDLE, 100);
+    if (loads != 1 || !repaired) begin
+      fail($sformatf("%0d repair loads after the repair reset, expected 1", loads));
+    end
     step(200);
     if (run_starts != 0 || busy || done) begin
       fail("a run started from reset alone");

@@ -1468,6 +1468,44 @@ module tb_nsn_kon_mb;
   // ==========================================================================
   // Starts kept as a load falls due
   // ==========================================================================
+  // Block reset with a load from OTP due
+  // ==========================================================================
+  // The window load of a load command sets the flag, and the repair reset
+  // before it leaves a load from OTP due. A block reset after the window
+  // load must not drop that load.
+  task automatic block_reset_fuse_due_case();
+    begin_case("block reset between the window load and the load from OTP");
+    expect_flag("at the case start");
+    hold_read = 1'b1;
+    fork
+      send_read();
+    join_none
+    step(10);
+    pulse_load_cmd();
+    step(5);
+    rep_pin_pulse(4);
+    step(10);
+    hold_read = 1'b0;
+    wait_load_start(100);
+    while (t_load_done < 0 && load_busy) begin
+      step();
+    end
+    expect_src_path(" 2");
+    expect_flag("after the window load");
+    rst_n <= 1'b0;
+    step(3);
+    rst_n <= 1'b1;
+    wait_state(ST_LOAD, 100);
+    wait_state(ST_IDLE, 2_000);
+    step(5);
+    expect_src_path(" 2 1");
+    expect_count("loads", n_load, 2);
+    expect_load_held(SRC_OTP);
+    expect_released();
+    expect_flag("after the load from OTP");
+  endtask
+
+  // ==========================================================================
   // The register bank takes IF_CTRL.ENABLE only with busy low after a passed
   // run, and its enable register rises at the next edge. That rule is applied
   // here to the cycle in which the start event is kept, so a bank that could
@@ -2125,6 +2163,7 @@ module tb_nsn_kon_mb;
     aborted_load_command_cases();
     rep_pin_cases();
     kept_start_race_cases();
+    block_reset_fuse_due_case();
 
     if (errors != 0) begin
       $fatal(1, "FAIL tb_nsn_kon_mb: %0d errors", errors);
