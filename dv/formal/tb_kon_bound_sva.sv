@@ -446,7 +446,17 @@ module tb_kon_bound_sva;
 
   assign chain_busy = load_busy_r || (read_left != 0);
 
-  assign rep_rst_n = (rep_rst_left == 0);
+  // The repair reset is also low at power-up, as the partition's power-on
+  // reset, until the first release of the block reset.
+  logic rep_por_n = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      rep_por_n <= 1'b1;
+    end
+  end
+
+  assign rep_rst_n = rep_por_n && (rep_rst_left == 0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -474,7 +484,7 @@ module tb_kon_bound_sva;
     if (rst_n && !u_kon.busy_r && load_giveup) begin
       out_quits <= out_quits + 1;
     end
-    if (rst_n && done && !done_q && u_kon.cmd_r) begin
+    if (rst_n && done && !done_q && u_kon.u_rep.cmd_r) begin
       cmd_verdicts <= cmd_verdicts + 1;
     end
   end
@@ -530,7 +540,7 @@ module tb_kon_bound_sva;
     if (rst_n && cmd_refused_q && u_kon.run_start_r) begin
       $error("FAIL: load command taken while busy or in-field testing was on");
       cmd_errors <= cmd_errors + 1;
-    end else if (rst_n && done && !done_q && u_kon.cmd_r && pass_rail) begin
+    end else if (rst_n && done && !done_q && u_kon.u_rep.cmd_r && pass_rail) begin
       $error("FAIL: load command ended with the pass rail");
       cmd_errors <= cmd_errors + 1;
     end
