@@ -608,7 +608,8 @@ Code Reason           Cause
 10   RESET            reserved for a run cut by a reset (not reported)
 14   MBIST            a memory failed or a marked-read check failed
                       (section 15)
-15   REP_LOAD         the repair was loaded outside a test (section 15.10)
+15   REP_LOAD         the repair was lost or loaded outside a test
+                      (sections 14.2 and 15.10)
 ==== ================ =======================================================
 
 With early_stop set, the sequencer stops at the first failing checkpoint
@@ -1203,11 +1204,11 @@ Step Action
      falls with the clocks still stopped. The checkpoint (or final)
      compare of the slice and the CRC compare are decided.
 8    A passing slice (every compare of the slice equal, CRCs equal, no
-     double-bit error): the functional clocks resume at one i_clk edge,
-     the fence opens at or after that edge and the token is released.
-     Any other outcome asserts the partition reset before the clocks
-     resume, holds it for part_rst_cycles (0 taken as 1), then opens the
-     fence and releases the token.
+     double-bit error, repair-loaded flag set): the functional clocks
+     resume at one i_clk edge, the fence opens at or after that edge and
+     the token is released. Any other outcome asserts the partition
+     reset before the clocks resume, holds it for part_rst_cycles (0
+     taken as 1), then opens the fence and releases the token.
 ==== ================================================================
 
 The first save edge is the point of no return. Before it the slice can
@@ -1219,6 +1220,23 @@ The partition reset stays high through a slice from the token request to
 the fence opening, overriding the rule of section 4, unless step 8 asserts
 it. The in-field flag that holds it off is cleared by i_rst_n, so a reset
 of the block still resets the partition as section 4 states.
+
+The partition must never run on cleared repair registers. A slice in which
+the repair-loaded flag (MB_STATUS.LOADED) falls at any point from the fence
+close request to the decision of step 7 therefore fails with reason
+REP_LOAD, and so does a slice that an abort or the slice watchdog has
+skipped after its clocks stopped. Such a slice is completed, so
+o_if_toggle changes and IF_SLICES counts it. Step 8 asserts the partition
+reset before the clocks resume. Once the clocks run, the slice ends and
+releases the token with the fence still closed, so the rule of section 4
+keeps the partition in reset. The key-on manager then loads the repair
+records from OTP, holds the partition reset for part_rst_cycles and opens
+the fence, with the key-on rails at fail and reason REP_LOAD (section
+15.10). A fall while a failing slice holds the partition reset ends the
+slice in the same way. A fall in the token wait, or in a drain that
+reaches its limit, ends the session before the clocks stop, and a fall
+after the decision of a passing slice finds the partition running. These
+cases are handled as a fall outside a slice.
 
 The token covers shift power only, so step 8 releases it at the same
 i_clk edge whether or not the fence can open. A fence held in reset by
@@ -1331,6 +1349,10 @@ next token request                 request, partition undisturbed (no
 Double-bit error in the descriptor session ends with in-field fail DESC_DED
                                    before any slice
 CRC mismatch on restore            partition reset, in-field fail CRC
+Repair-loaded flag falls from the  partition reset before the clocks
+fence close request to the         resume, repair loaded before the reset
+decision, or in the partition      is released, in-field fail REP_LOAD
+reset of a failing slice           (section 14.2)
 i_rst_n during a slice             saved state lost; the partition is held
                                    in reset and released as section 4 states
 i_rst_n between slices             session ends, partition undisturbed
@@ -1861,6 +1883,10 @@ held in reset, so every load is made by the key-on manager:
   the records are loaded, the reset is held for part_rst_cycles and the
   fence opens. o_done falls when the load falls due and rises again, with
   the rails at fail, when it has ended;
+* when the flag falls during an in-field slice, after the slice has
+  asserted the partition reset and ended with the fence closed (section
+  14.2). The load then follows as for a flag that falls while the
+  partition runs, without a second drain;
 * on a load command, which is a short run with the same steps, refused like
   a start while a run or session holds the partition. It ends with o_done
   high, the rails at fail and reason REP_LOAD, because no test has covered
@@ -2077,5 +2103,8 @@ i_rep_rst_n     Every repair register, every analyzer and LOADED, REP_DED,
                 reset is asserted, the key-on rails drop to fail with
                 reason REP_LOAD, an in-field session ends with an in-field
                 fail, and the records are loaded before the partition is
-                released (section 15.10).
+                released (section 15.10). Within an in-field slice the
+                slice fails with REP_LOAD and the partition stays in reset
+                from before its clocks resume until the load has ended
+                (section 14.2).
 =============== ===============================================================
