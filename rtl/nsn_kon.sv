@@ -239,6 +239,7 @@ module nsn_kon
   logic                     if_test_mode;
   logic                     if_part_hold;
   logic                     if_part_rst;
+  logic                     if_rep_reload;
 
   // ==========================================================================
   // Start and abort events
@@ -635,6 +636,7 @@ module nsn_kon
       .i_abort_req   (abort_req),
       .i_if_block    (if_block),
       .i_if_part_hold(if_part_hold),
+      .i_if_rep_reload(if_rep_reload),
       .i_rep_load_cmd(i_rep_load_cmd),
       .i_rep_read_cmd(i_rep_read_cmd),
       .o_cmd_accept  (cmd_accept),
@@ -1049,6 +1051,7 @@ module nsn_kon
       .i_kon_quiet       (((state_r == KON_IDLE) || (state_r == KON_DONE)) && !fence_ack
                           && !need_load),
       .i_rep_lost        (need_load),
+      .o_rep_reload      (if_rep_reload),
       .i_start_req       (start_req),
       .i_abort           (if_abort),
       .o_soft_restart    (if_soft_restart),

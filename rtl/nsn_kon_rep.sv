@@ -36,6 +36,7 @@ module nsn_kon_rep
     input  logic                i_abort_req,
     input  logic                i_if_block,
     input  logic                i_if_part_hold,
+    input  logic                i_if_rep_reload,  // pulse, slice ended in reset for a load
     // repair commands
     input  logic                i_rep_load_cmd,  // pulse
     input  logic                i_rep_read_cmd,  // pulse
@@ -270,7 +271,7 @@ module nsn_kon_rep
                              && (rep_src_value(i_mb_cfg.rep_src) != REP_SRC_CURRENT));
   assign need_load     = (!i_loaded || fuse_due_r) && armed_r;
   assign lost_go       = ((state_r == KON_IDLE) || (state_r == KON_DONE)) && need_load
-                         && !fence_ack && !i_if_part_hold;
+                         && !i_if_part_hold && (!fence_ack || i_if_rep_reload);
   assign load_due      = lost_go || ((state_r == KON_RECOVER) && need_load);
   assign load_out      = (state_r == KON_LOAD) && !busy_r;
   assign enter_load    = (state_nxt == KON_LOAD) && (state_r != KON_LOAD);
@@ -408,6 +409,11 @@ module nsn_kon_rep
   a_load_src :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     load_start_r |-> load_src_r == ((load_kind_r == LOAD_CMD) ? LOAD_SRC_WINDOW : LOAD_SRC_OTP));
+
+  // a slice that lost the repair hands the closed fence straight to a load
+  a_reload_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_if_rep_reload && need_load |-> lost_go);
 
   a_giveup_in_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) giveup_r |-> (state_r == KON_LOAD));

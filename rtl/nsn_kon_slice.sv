@@ -27,6 +27,7 @@ module nsn_kon_slice
     input logic i_start_req,  // start event of any source
     input logic i_abort,  // pulse, safety manager or APB abort
     input logic i_rep_lost,  // repair flag clear, the session ends with fail
+    output logic o_rep_reload,  // pulse, slice ended in reset for a repair load
     output logic o_soft_restart,  // the next cycle starts the slice's patterns
     // nsn_gld
     output logic o_run_start,  // pulse, session start
@@ -155,6 +156,9 @@ module nsn_kon_slice
   reason_e                  end_reason;
   logic                     wrap_now;
   logic                     recover;
+  logic                     reload_now;
+  logic                     reload_r;
+  logic                     decide_write;
 
   logic                     pwr_req_r;
   logic                     pwr_req_nxt;
@@ -225,13 +229,15 @@ module nsn_kon_slice
   // ==========================================================================
   // Pass and fail come from opposite forms of the same conditions, as on the
   // key-on rails.
-  assign slice_pass = !cut_r && !i_stream_ded && !i_ckpt_fail && !final_bad_r
+  assign slice_pass = !i_rep_lost && !cut_r && !i_stream_ded && !i_ckpt_fail && !final_bad_r
                       && (!final_r || final_good_r) && i_crc_equal;
-  assign slice_fail = cut_r || i_stream_ded || i_ckpt_fail || final_bad_r
+  assign slice_fail = i_rep_lost || cut_r || i_stream_ded || i_ckpt_fail || final_bad_r
                       || (final_r && !final_good_r) || !i_crc_equal;
 
   always_comb begin
-    if (cut_r) begin
+    if (i_rep_lost) begin
+      slice_reason = RSN_REP_LOAD;
+    end else if (cut_r) begin
       slice_reason = RSN_SLICE_WDOG;
     end else if (i_stream_ded) begin
       slice_reason = RSN_STREAM_DED;
@@ -264,6 +270,7 @@ module nsn_kon_slice
     end_reason    = RSN_NONE;
     wrap_now      = 1'b0;
     recover       = 1'b0;
+    reload_now    = 1'b0;
     slice_go      = 1'b0;
     enter_run     = 1'b0;
 
@@ -389,11 +396,14 @@ module nsn_kon_slice
         end
       end
 
+      // A lost repair fails even a skipped slice, because the partition
+      // must not run on cleared repair registers.
       IF_DECIDE: begin
-        if ((skip_r != FIN_DONE) || slice_pass) begin
+        if (!i_rep_lost && ((skip_r != FIN_DONE) || slice_pass)) begin
           state_nxt = IF_RESUME;
         end else begin
           state_nxt     = IF_PRST;
+          skip_nxt      = FIN_DONE;
           wait_left_nxt = (i_cfg.part_rst_cycles == '0) ? WDOG_W'(1)
                                                          : WDOG_W'(i_cfg.part_rst_cycles);
         end
@@ -408,8 +418,15 @@ module nsn_kon_slice
         end
       end
 
+      // With the repair lost the fence stays closed once the clocks run, and
+      // the key-on manager loads the repair before it releases the reset.
       IF_PRST: begin
-        if (wait_over) begin
+        if (i_rep_lost && !clk_stop_r) begin
+          finish      = 1'b1;
+          finish_kind = FIN_DONE;
+          recover     = 1'b1;
+          reload_now  = 1'b1;
+        end else if (wait_over) begin
           o_fence_open = 1'b1;
           if (i_axi_rst_n) begin
             finish      = 1'b1;
@@ -495,6 +512,7 @@ module nsn_kon_slice
   end
 
   assign o_soft_restart = enter_run;
+  assign o_rep_reload   = reload_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -502,10 +520,12 @@ module nsn_kon_slice
       wait_left_r <= '0;
       skip_r      <= FIN_DONE;
       axi_hit_r   <= 1'b0;
+      reload_r    <= 1'b0;
     end else begin
       state_r     <= state_nxt;
       wait_left_r <= wait_left_nxt;
       skip_r      <= skip_nxt;
+      reload_r    <= reload_now;
       if (slice_go) begin
         axi_hit_r <= !i_axi_rst_n;
       end else if (state_r inside {IF_TOKEN, IF_DRAIN}) begin
@@ -543,6 +563,7 @@ module nsn_kon_slice
   // Slice flags
   // ==========================================================================
   assign start_pulse_nxt = ((state_r == IF_OFF) && (state_nxt == IF_FETCH)) || wrap_now;
+  assign decide_write    = (state_r == IF_DECIDE) && ((skip_r == FIN_DONE) || i_rep_lost);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -602,7 +623,7 @@ module nsn_kon_slice
             final_bad_r <= 1'b1;
           end
         end
-        if ((state_r == IF_DECIDE) && (skip_r == FIN_DONE)) begin
+        if (decide_write) begin
           slice_pass_r   <= slice_pass;
           slice_fail_r   <= slice_fail;
           slice_reason_r <= slice_reason;
@@ -882,6 +903,16 @@ module nsn_kon_slice
   a_reset_before_resume :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $fell(clk_stop_r) && (skip_r == FIN_DONE) && slice_fail_r |-> part_rst_r);
+
+  // A lost repair never lets the partition resume out of reset, and the
+  // fence is handed over closed with the clocks running.
+  a_rep_lost_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == IF_DECIDE) && i_rep_lost |=> part_rst_r && (state_r == IF_PRST));
+
+  a_reload_fenced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    reload_r |-> i_fence_ack && !hold_r && !clk_stop_r && !test_mode_r && !pwr_req_r);
 
   a_reset_in_slice :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) part_rst_r |-> hold_r);

@@ -979,6 +979,7 @@ module kon_bound
       c_read_dropped :   cover (rep_read_cmd && cmd_dropped);
       c_kept_taken :     cover (u_kon.pend_r && u_kon.start_accept && !start_evt && !reg_start);
       c_kept_cancel :    cover (u_kon.pend_r && abort_evt);
+      c_rep_reload :     cover (u_kon.u_slice.reload_r);
     end
   end
 

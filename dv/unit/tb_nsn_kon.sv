@@ -108,6 +108,13 @@ module tb_nsn_kon;
   logic                      ifm_final_pass;
   logic                      ifm_ckpt_fail;
 
+  // repair flag and loads
+  logic                      load_start;
+  logic                      load_done;
+  logic                      loaded;
+  logic                      rep_rst_n;
+  logic                      run_busy;
+
   // partition port: idle except one read used to hold the fence open
   logic                      part_arvalid;
   logic                      part_arready;
@@ -232,7 +239,7 @@ module tb_nsn_kon;
       .o_if_pass_rail    (if_pass_rail),
       .o_if_fail_rail    (if_fail_rail),
       .o_if_toggle       (if_toggle),
-      // memory BIST and repair: LBIST content, repair loaded, no command
+      // memory BIST and repair: LBIST content, no command
       .i_tap_cfg_src     (1'b0),
       .i_mb_cfg          ('0),
       .i_rep_load_cmd    (1'b0),
@@ -246,14 +253,15 @@ module tb_nsn_kon;
       .o_mb_abort        (),
       .i_phase_done      (1'b0),
       .i_phase_fail      (1'b0),
-      .o_load_start      (),
+      .o_load_start      (load_start),
       .o_load_src        (),
       .o_load_giveup     (),
-      .i_load_done       (1'b0),
+      .i_load_done       (load_done),
       .i_load_ded        (1'b0),
-      .i_loaded          (1'b1),
-      .i_rep_rst_n       (1'b1),
+      .i_loaded          (loaded),
+      .i_rep_rst_n       (rep_rst_n),
       .o_read_start      (),
+      .o_run_busy        (run_busy),
       .i_chain_busy      (1'b0),
       .i_part_awid     ('0),
       .i_part_awaddr   ('0),
@@ -784,6 +792,85 @@ module tb_nsn_kon;
   end
 
   // ==========================================================================
+  // Repair flag
+  // ==========================================================================
+  // The flag is cleared by the repair reset and set when a load ends. A
+  // load takes LOAD_CYCLES and must find the partition in reset behind the
+  // closed fence with its clocks running.
+  localparam int unsigned LOAD_CYCLES = 12;
+
+  int unsigned load_left;
+  bit          load_busy;
+  int unsigned loads;
+  int          t_load_start;
+  int          t_load_done;
+
+  initial begin
+    loaded       = 1'b1;
+    rep_rst_n    = 1'b1;
+    load_busy    = 1'b0;
+    loads        = 0;
+    t_load_start = -1;
+    t_load_done  = -1;
+  end
+
+  always @(negedge clk) begin
+    load_done <= 1'b0;
+    if (!rep_rst_n) begin
+      loaded = 1'b0;
+    end
+    if (!rst_n) begin
+      load_busy = 1'b0;
+    end else if (load_start) begin
+      load_busy    = 1'b1;
+      load_left    = LOAD_CYCLES;
+      t_load_start = int'(cycles);
+      loads++;
+      if (part_rst_n || !u_dut.fence_ack || clk_stop || test_mode) begin
+        fail("repair load started with the partition out of reset or stopped");
+      end
+    end else if (load_busy) begin
+      if (part_rst_n) begin
+        fail("partition reset released during a repair load");
+      end
+      if (load_left == 0) begin
+        load_busy   = 1'b0;
+        loaded      = rep_rst_n;
+        t_load_done = int'(cycles);
+        load_done <= 1'b1;
+      end else begin
+        load_left--;
+      end
+    end
+  end
+
+  // While watched, the partition never runs out of reset with its flag
+  // clear, and the first reset and its release are stamped.
+  bit rep_watch;
+  int t_rep_fall;
+  int t_rst_dn;
+  int t_rst_up;
+
+  initial begin
+    rep_watch = 1'b0;
+  end
+
+  always @(negedge clk) begin
+    #3;
+    if (rst_n && rep_watch) begin
+      if (!loaded && part_rst_n && !clk_stop) begin
+        fail("partition runs with its repair cleared");
+      end
+      if (!part_rst_n && t_rst_dn < 0) begin
+        t_rst_dn = int'(cycles);
+      end
+      if (part_rst_n && t_rst_dn >= 0 && t_rst_up < 0) begin
+        t_rst_up = int'(cycles);
+      end
+    end
+  end
+
+  // ==========================================================================
   // Slice monitor
   // ==========================================================================
   // Cycle stamps of the last slice, from its token request to its release,
@@ -935,7 +1022,7 @@ module tb_nsn_kon;
         end
         if (!pwr_req && m_req_d) begin
           t_rel = int'(cycles);
-          if (t_stop >= 0 && t_open < 0 && axi_rst_n) begin
+          if (t_stop >= 0 && t_open < 0 && axi_rst_n && loaded) begin
             fail("token released before the fence opened");
           end
         end
@@ -1011,16 +1098,18 @@ module tb_nsn_kon;
       if (test_mode && !u_dut.fence_ack) begin
         fail("test mode with the fence open");
       end
-      if (busy && done) begin
+      // STATUS.BUSY reads high beside DONE in the cycle a repair load falls due
+      if (run_busy && done) begin
         fail("busy and done together");
       end
       if (pwr_req && !pwr_req_d && pwr_gnt) begin
         fail("token requested with the grant high");
       end
-      if ((busy || if_active) !== run_active) begin
+      // busy also covers a repair load, which is not a run
+      if ((run_busy || if_active) !== run_active) begin
         fail("run active differs from busy or session");
       end
-      if (busy && !part_rst_n && !in_system) begin
+      if (run_busy && !part_rst_n && !in_system) begin
         fail("partition held by a run outside the in-system window");
       end
       if (test_mode && !in_system) begin
@@ -1566,6 +1655,97 @@ module tb_nsn_kon;
         || toggles != toggles_want) begin
       fail($sformatf("skipped slice changed the result: valid %0b pass %0b slices %0d toggles %0d",
                      if_status.result_valid, if_status.last_pass, if_status.slices, toggles));
+    end
+  endtask
+
+  // The repair-loaded flag falls in one phase of a slice: the slice must
+  // end as a failing slice with REP_LOAD, the partition reset asserted
+  // before the clocks resume, and the repair loaded from OTP before the
+  // reset is released, part_rst_cycles after the load. The key-on rails
+  // drop to fail with REP_LOAD, as for a repair lost outside a run.
+  localparam int unsigned REP_AT_STOP = 0;
+  localparam int unsigned REP_AT_SAVE = 1;
+  localparam int unsigned REP_AT_PAT = 2;
+  localparam int unsigned REP_AT_RESTORE = 3;
+  localparam int unsigned REP_AT_DECIDE = 4;
+  localparam int unsigned REP_AT_PRST = 5;
+
+  task automatic rep_lost_case(int unsigned at, string name);
+    int unsigned k;
+    int unsigned loads_before;
+    bit          hit;
+    bit          tm_d;
+    begin_if_case({"in-field: repair lost ", name});
+    if (at == REP_AT_PRST) begin
+      ifm_fail_slice = 0;
+    end
+    loads_before = loads;
+    t_rep_fall   = -1;
+    t_rst_dn     = -1;
+    t_rst_up     = -1;
+    enable_if();
+    rep_watch = 1'b1;
+
+    // the fall, at a falling edge in the chosen phase
+    hit  = 1'b0;
+    tm_d = 1'b0;
+    k    = 0;
+    while (!hit && k < 5_000) begin
+      step();
+      #4;
+      unique case (at)
+        REP_AT_STOP:    hit = clk_stop && !test_mode && !seq_save_started;
+        REP_AT_SAVE:    hit = seq_save_started && (ifm_state == IFM_SAVE);
+        REP_AT_PAT:     hit = (ifm_state == IFM_PAT) && (ifm_edges == 2);
+        REP_AT_RESTORE: hit = (ifm_state == IFM_RESTORE) && (ifm_edges == 1);
+        REP_AT_DECIDE:  hit = tm_d && !test_mode && clk_stop;
+        default:        hit = !part_rst_n && !clk_stop && if_status.in_slice;
+      endcase
+      tm_d = test_mode;
+      k++;
+    end
+    if (!hit) begin
+      fail("slice phase not reached");
+    end
+    rep_rst_n  = 1'b0;
+    loaded     = 1'b0;
+    t_rep_fall = int'(cycles);
+    step(2);
+    rep_rst_n = 1'b1;
+
+    wait_if_end();
+    k = 0;
+    while (!(done && part_rst_n && !u_dut.fence_ack && loaded) && k < 2_000) begin
+      step();
+      k++;
+    end
+    #4;
+    rep_watch = 1'b0;
+    $display("tb_nsn_kon: repair lost %s: fall %0d, reset %0d, clocks resume %0d, load %0d to %0d, release %0d",
+             name, t_rep_fall, t_rst_dn, t_resume, t_load_start, t_load_done, t_rst_up);
+
+    if (t_rst_dn < 0 || t_resume < 0 || t_rst_dn >= t_resume) begin
+      fail({"partition reset not asserted before the clocks resumed: ", stamps()});
+    end
+    if (loads != loads_before + 1 || t_load_start <= t_rst_dn || t_load_start <= t_rep_fall) begin
+      fail($sformatf("%0d loads, load start %0d, flag fall %0d, reset %0d", loads - loads_before,
+                     t_load_start, t_rep_fall, t_rst_dn));
+    end
+    if (t_rst_up < 0 || t_rst_up - t_load_done < int'(cfg.part_rst_cycles)) begin
+      fail($sformatf("reset released at %0d, load done at %0d, hold %0d", t_rst_up, t_load_done,
+                     cfg.part_rst_cycles));
+    end
+    expect_if_end(RSN_REP_LOAD, 1'b1, 1'b1);
+    if (!if_status.result_valid || if_status.last_pass || if_status.slices != 1 || toggles != 1) begin
+      fail($sformatf("slice result: valid %0b pass %0b slices %0d toggles %0d",
+                     if_status.result_valid, if_status.last_pass, if_status.slices, toggles));
+    end
+    if (!done || pass_rail || !fail_rail || reason != RSN_REP_LOAD || busy) begin
+      fail($sformatf("key-on verdict: done %0b pass %0b reason %s", done, pass_rail,
+                     reason.name()));
+    end
+    if (!loaded || !part_rst_n || u_dut.fence_ack || pwr_req || clk_stop || test_mode) begin
+      fail("partition not returned repaired");
     end
   endtask
 
@@ -2725,6 +2905,14 @@ module tb_nsn_kon;
     if (!part_rst_n || u_dut.fence_ack || rst_low_len < 6) begin
       fail($sformatf("partition reset %0d cycles after a block reset in a slice", rst_low_len));
     end
+
+    // repair lost in each phase of a slice
+    rep_lost_case(REP_AT_STOP, "with the clocks stopped, before the save");
+    rep_lost_case(REP_AT_SAVE, "in the save shift");
+    rep_lost_case(REP_AT_PAT, "in the patterns");
+    rep_lost_case(REP_AT_RESTORE, "in the restore shift");
+    rep_lost_case(REP_AT_DECIDE, "in the decision cycle");
+    rep_lost_case(REP_AT_PRST, "in the reset of a failing slice");
 
     begin_case("key-on run after in-field testing");
     pulse_reg_start(1'b0);
