@@ -1604,6 +1604,7 @@ module tb_top;
   `include "tb_tests_cov.svh"
   `include "tb_tests_lock.svh"
   `include "tb_tests_keep.svh"
+  `include "tb_tests_rep.svh"
 
   initial begin : main
     int unsigned     value;
@@ -1704,6 +1705,7 @@ module tb_top;
         if (!handled) fork run_tests_wdog(test_name, handled); join
         if (!handled) fork run_tests_if(test_name, handled); join
         if (!handled) fork run_tests_cov(test_name, handled); join
+        if (!handled) fork run_tests_rep(test_name, handled); join
         if (!handled) fork run_tests_mb(test_name, handled); join
         if (!handled) fork run_tests_lock(test_name, handled); join
         if (!handled) fork run_tests_keep(test_name, handled); join
