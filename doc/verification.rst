@@ -242,6 +242,23 @@ if_disable              a disable in mid-slice takes effect at the slice's
                         end
 if_trst                 TRST* and Test-Logic-Reset in a slice, IDCODE read
                         right after each
+rep_rst_slice_settle,   i_rep_rst_n alone in slice 1 of a passing session,
+rep_rst_slice_save,     with the flag falling in test mode before the first
+rep_rst_slice_patterns, save edge, in the save, the patterns or the restore,
+rep_rst_slice_restore,  or in the cycle in which test mode falls, with the
+rep_rst_slice_decision  reference copy and the workload running and requests
+                        at memories 1 to 3 whenever the partition is out of
+                        reset. The slice fails with REP_LOAD: partition
+                        reset at the resume edge, a whole restore from the
+                        first save edge on, in-field rails at fail,
+                        IF_SLICES and o_if_toggle counting it, the session
+                        ended. Before the partition is released, 2 x
+                        NUM_MEMS repair-area reads and an update, and no
+                        memory chip enable from the flag's fall to that
+                        update. The netlist's state and memory equal the
+                        reference copy's, an APB read of MB_STATUS in the
+                        first cycle after the pin rises reads LOADED 0, and
+                        a key-on run and a slice then pass
 if_stuck                a scan input held at 0 for one slice: the model's
                         failing checkpoint, partition reset before the
                         clocks resume
@@ -637,6 +654,29 @@ keep_tap_abort              after a run of the TAP, an ATE_CTRL status
                             TRST* during a readout with a start from
                             i_sm_start kept: the start stays kept and
                             ATE_CTRL reads TAP_RUN 0
+keep_tap_abort_due,         an ATE_CTRL start that reaches the key-on manager
+keep_tap_trst_due,          as a repair load falls due, found by moving an
+keep_tap_tlr_due,           i_rep_rst_n pulse against the start's Exit1-DR
+keep_tap_ctrl_due           with a slow OTP until the start is neither
+                            refused nor run, then an ATE_CTRL abort, TRST*,
+                            Test-Logic-Reset or CTRL.ABORT: no run, OTP run,
+                            token request or test mode, only the load's own
+                            verdict with REP_LOAD, IDCODE in the first scan
+                            after a TAP reset, then a TAP run that matches the
+                            model
+rep_rst_window_rst          a load command with empty window records meets
+                            i_rep_rst_n before and inside the window shift,
+                            and i_rst_n follows 0 to 12 cycles after the
+                            window update: no partition release before a
+                            load from OTP with its update, LOADED set, the
+                            fused records read back through the window, and
+                            APB reads in the first cycle after each pin rises
+mb_func_ce_high             case mb_groups3 with memory 1's functional port
+                            writing random data to random addresses in every
+                            cycle: no such write reaches the memory from two
+                            cycles after the phase's first strobe to
+                            MBIST_LAT cycles after its last, and the run
+                            matches the model
 =========================== ===================================================
 
 The kept-start tests place every start and abort from the pins: a readout
@@ -749,6 +789,16 @@ cg_reset_access       an access in the first cycle after       at the pins
 cg_jtag_in_system     REG_ACCESS and ATE_CTRL issued during    at Update-DR of a TAP model
                       an in-system run, the TAP's own runs     driven from the pins
                       excluded
+cg_rep_slice          flag fall in a slice before the first    at the end of the slice, from the
+                      save edge, in the save, the patterns,    shift edges and test mode at the
+                      the restore, the decision cycle          fall of o_rep_rst_n
+cg_rep_window_reset   i_rst_n after a window update before     at the release of i_rst_n, from the
+                      the load from OTP and in its reads       repair-area reads since the fall
+cg_rep_kept_cancel    ATE_CTRL abort, TRST*, TLR, CTRL.ABORT   at the action, once the start was
+                      with a TAP start kept                    neither refused nor run
+cg_rep_func_phase     functional write request at a collar of  at each cycle of the MBIST phase
+                      the test set that another collar's       with the request high
+                      operation leaves unaddressed
 ===================== ======================================== ==================================
 
 Traffic at a reset is, for i_rst_n, an APB access, a partition-side AXI4
