@@ -6,24 +6,24 @@
 // helpers it uses. Sets handled when the name is one of this file's tests.
 
 localparam int unsigned REPAIR_PULSE_CYCLES = 6;
-localparam int unsigned REPAIR_SLOW_OTP = 300;
-localparam int unsigned REPAIR_LOAD_LIMIT = 20_000;
-localparam int unsigned REPAIR_SWEEP_FIRST = 2;
-localparam int unsigned REPAIR_SWEEP_LAST = 30;
-localparam int unsigned REPAIR_ROUNDS = 40;
-localparam int unsigned REPAIR_PRINTS = 4;
+localparam int unsigned REPAIR_SLOW_OTP     = 300;
+localparam int unsigned REPAIR_LOAD_LIMIT   = 20_000;
+localparam int unsigned REPAIR_SWEEP_FIRST  = 2;
+localparam int unsigned REPAIR_SWEEP_LAST   = 30;
+localparam int unsigned REPAIR_ROUNDS       = 40;
+localparam int unsigned REPAIR_PRINTS       = 4;
 
 // Placements of the repair reset in a slice
-localparam int unsigned REPAIR_AT_SETTLE = 0;
-localparam int unsigned REPAIR_AT_SAVE = 1;
+localparam int unsigned REPAIR_AT_SETTLE   = 0;
+localparam int unsigned REPAIR_AT_SAVE     = 1;
 localparam int unsigned REPAIR_AT_PATTERNS = 2;
-localparam int unsigned REPAIR_AT_RESTORE = 3;
+localparam int unsigned REPAIR_AT_RESTORE  = 3;
 localparam int unsigned REPAIR_AT_DECISION = 4;
 
 // Actions on a kept TAP start
-localparam int unsigned REPAIR_CANCEL_ATE = 0;
+localparam int unsigned REPAIR_CANCEL_ATE  = 0;
 localparam int unsigned REPAIR_CANCEL_TRST = 1;
-localparam int unsigned REPAIR_CANCEL_TLR = 2;
+localparam int unsigned REPAIR_CANCEL_TLR  = 2;
 localparam int unsigned REPAIR_CANCEL_CTRL = 3;
 
 // ============================================================================
@@ -707,7 +707,7 @@ endtask
 // reaching the memory, which the collar must not let through while it
 // is in the test set, addressed or not. The check starts two cycles after
 // the first bus strobe, because the collar registers its bus inputs.
-localparam int unsigned REPAIR_CE_MEM = 1;
+localparam int unsigned REPAIR_CE_MEM   = 1;
 localparam int unsigned REPAIR_CE_WIDTH = MB_WIDTH[REPAIR_CE_MEM];
 
 bit              repair_ce_high = 1'b0;
