@@ -130,22 +130,27 @@ end
 // next edge of each memory's clock acts on
 logic [NUM_MEMS-1:0] repair_ce_before = '0;
 logic [NUM_MEMS-1:0] repair_en_before = '0;
+logic                repair_part_before = 1'b0;
 
 always @(negedge clk) begin
-  repair_ce_before <= {g_mem[3].u_ram.i_ce === 1'b1, g_mem[2].u_ram.i_ce === 1'b1,
-                       g_mem[1].u_ram.i_ce === 1'b1, u_cut.u_hist.u_ram.i_ce === 1'b1};
-  repair_en_before <= collar_en;
+  repair_ce_before   <= {g_mem[3].u_ram.i_ce === 1'b1, g_mem[2].u_ram.i_ce === 1'b1,
+                         g_mem[1].u_ram.i_ce === 1'b1, u_cut.u_hist.u_ram.i_ce === 1'b1};
+  repair_en_before   <= collar_en;
+  repair_part_before <= (part_rst_n === 1'b1);
 end
 
-// Functional accesses between the flag's fall and the reload's update
+// Functional accesses between the flag's fall and the reload's update.
+// The fixture netlist enables memory 0 also while the partition is held
+// in reset, which the block cannot prevent, so memory 0 counts only out
+// of the partition reset. Memories 1 to 3 request only then anyway.
 bit          repair_access_watch = 1'b0;
 int unsigned repair_func_access = 0;
 
 always @(posedge clk) begin
   #(CLK_HALF_PS / 2);
   for (int k = 0; k < NUM_MEMS; k++) begin
-    if (repair_access_watch && repair_window && netlist_clk[MB_DOMAIN[k]] === 1'b1 && repair_ce_before[k] &&
-        !repair_en_before[k]) begin
+    if (repair_access_watch && repair_window && netlist_clk[MB_DOMAIN[k]] === 1'b1 &&
+        repair_ce_before[k] && !repair_en_before[k] && (k != 0 || repair_part_before)) begin
       repair_func_access++;
       if (repair_func_access <= REPAIR_PRINTS) begin
         tb_error($sformatf("REP: memory %0d enabled from its functional port at cycle %0d, %0d cycles after the repair-loaded flag fell",
