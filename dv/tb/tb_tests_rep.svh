@@ -449,12 +449,17 @@ endtask
 // Block reset between the window load and the load from OTP
 // ============================================================================
 // A load command meets a repair reset, so the window is loaded and then the
-// fused records from OTP. The repair reset comes before the window shift in
-// one round and inside it in the other. i_rst_n follows in the cycle after
-// the window's update, and the partition must not run before the fused
-// records are in the collars. Later rounds move i_rst_n up to 12 cycles
-// after the update, into the first reads of the load from OTP.
-task automatic repair_window_round(input bit in_shift, input int unsigned offset);
+// fused records from OTP. The repair reset comes before the window shift,
+// inside it, or after the window's update in the partition-reset hold.
+// i_rst_n follows in the cycle after the update or after the pulse, and the
+// partition must not run before the fused records are in the collars.
+// Later rounds move i_rst_n up to 12 cycles later, into the first reads of
+// the load from OTP.
+localparam int unsigned REPAIR_WINDOW_BEFORE = 0;
+localparam int unsigned REPAIR_WINDOW_SHIFT  = 1;
+localparam int unsigned REPAIR_WINDOW_AFTER  = 2;
+
+task automatic repair_window_round(input int unsigned place, input int unsigned offset);
   string           what;
   longint unsigned pin_cycle;
   longint unsigned release_cycle;
@@ -466,8 +471,9 @@ task automatic repair_window_round(input bit in_shift, input int unsigned offset
   logic            slverr;
   logic   [31:0]   value;
 
-  what = $sformatf("a repair reset %s the window shift and i_rst_n %0d cycles from the update",
-                   in_shift ? "in" : "before", offset);
+  what = $sformatf("a repair reset %s the window shift and i_rst_n %0d cycles later",
+                   place == REPAIR_WINDOW_BEFORE ? "before" : place == REPAIR_WINDOW_SHIFT ? "in" :
+                   "after", offset);
   fused = 1'b0;
   for (int k = 0; k < NUM_MEMS; k++) begin
     if ((mb_fuse_record(k) & mb_rec_mask(k)) != '0) fused = 1'b1;
@@ -490,14 +496,20 @@ task automatic repair_window_round(input bit in_shift, input int unsigned offset
   expect_eq("PSLVERR of REP_CTRL.LOAD", 64'(slverr), 64'(0));
   for (int unsigned i = 0; i < 200 && busy !== 1'b1; i++) @(posedge clk);
   if (busy !== 1'b1) fail($sformatf("load command with %s never ran", what));
-  if (in_shift) begin
+  if (place == REPAIR_WINDOW_SHIFT) begin
     for (int unsigned i = 0; i < REPAIR_LOAD_LIMIT && rep_shift !== 1'b1; i++) @(posedge clk);
     wait_cycles(20);
     if (rep_shift !== 1'b1) fail($sformatf("no window shift for %s", what));
   end
+  if (place == REPAIR_WINDOW_AFTER) begin
+    for (int unsigned i = 0; i < REPAIR_LOAD_LIMIT && mb_updates == updates_before; i++) begin
+      @(posedge clk);
+    end
+    wait_cycles(2);
+  end
   repair_pulse($sformatf("in a load command, %s", what), 4, pin_cycle);
 
-  // i_rst_n at the offset after the window update
+  // i_rst_n at the offset after the window update or the pulse
   for (int unsigned i = 0; i < REPAIR_LOAD_LIMIT && mb_updates == updates_before; i++) begin
     @(posedge clk);
   end
@@ -540,9 +552,14 @@ endtask
 
 task automatic test_repair_window_reset();
   mb_load_case();
-  repair_window_round(1'b0, 0);
-  repair_window_round(1'b1, 0);
-  for (int unsigned offset = 2; offset <= 12; offset += 2) repair_window_round(1'b0, offset);
+  repair_window_round(REPAIR_WINDOW_BEFORE, 0);
+  repair_window_round(REPAIR_WINDOW_SHIFT, 0);
+  for (int unsigned offset = 2; offset <= 12; offset += 2) begin
+    repair_window_round(REPAIR_WINDOW_BEFORE, offset);
+  end
+  for (int unsigned offset = 0; offset <= 12; offset += 4) begin
+    repair_window_round(REPAIR_WINDOW_AFTER, offset);
+  end
 endtask
 
 // ============================================================================
