@@ -228,7 +228,7 @@ task automatic repair_pulse(input string what, input int unsigned cycles,
             64'(value[MB_ST_LOADED]), 64'(0));
 endtask
 
-// i_rst_n low for cycles edges, with an APB read of MB_STATUS whose setup
+// i_rst_n low for cycles edges, with an APB read of ID whose setup
 // phase is the cycle in which the pin rises
 task automatic repair_block_reset(input string what, input int unsigned cycles,
                                   output longint unsigned release_cycle);
