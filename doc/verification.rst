@@ -666,12 +666,12 @@ keep_tap_ctrl_due           with a slow OTP until the start is neither
                             model
 rep_rst_window_rst          a load command with empty window records meets
                             i_rep_rst_n before, inside or after the window
-                            shift, and i_rst_n follows 0 to 12 cycles after
-                            the window update or the pulse: no partition
-                            release before a load from OTP with its update,
-                            LOADED set, the fused records read back through
-                            the window, and APB reads in the first cycle
-                            after each pin rises
+                            shift, and i_rst_n from 4 cycles before to 12
+                            cycles after the window update or the pulse: no
+                            partition release before a load from OTP with
+                            its update, LOADED set, the fused records read
+                            back through the window, and APB reads in the
+                            first cycle after each pin rises
 mb_func_ce_high             case mb_groups3 with memory 1's functional port
                             writing random data to random addresses in every
                             cycle: no such write reaches the memory from two

@@ -451,15 +451,27 @@ endtask
 // A load command meets a repair reset, so the window is loaded and then the
 // fused records from OTP. The repair reset comes before the window shift,
 // inside it, or after the window's update in the partition-reset hold.
-// i_rst_n follows in the cycle after the update or after the pulse, and the
+// i_rst_n is placed from 4 cycles before the update to 12 cycles after it
+// or after the pulse, into the first reads of the load from OTP, and the
 // partition must not run before the fused records are in the collars.
-// Later rounds move i_rst_n up to 12 cycles later, into the first reads of
-// the load from OTP.
 localparam int unsigned REPAIR_WINDOW_BEFORE = 0;
 localparam int unsigned REPAIR_WINDOW_SHIFT  = 1;
 localparam int unsigned REPAIR_WINDOW_AFTER  = 2;
 
-task automatic repair_window_round(input int unsigned place, input int unsigned offset);
+// First chain shift of a load command, and its distance to the window
+// update, measured in the first round
+bit              repair_shift_armed = 1'b0;
+longint unsigned repair_shift_first = 0;
+longint unsigned repair_shift_to_update = 0;
+
+always @(posedge clk) begin
+  if (repair_shift_armed && rep_shift === 1'b1) begin
+    repair_shift_armed = 1'b0;
+    repair_shift_first = cycle;
+  end
+end
+
+task automatic repair_window_round(input int unsigned place, input int offset);
   string           what;
   longint unsigned pin_cycle;
   longint unsigned release_cycle;
@@ -491,7 +503,8 @@ task automatic repair_window_round(input int unsigned place, input int unsigned 
   end
 
   // load command and the repair reset in it
-  updates_before = mb_updates;
+  updates_before     = mb_updates;
+  repair_shift_armed = 1'b1;
   u_apb.write(REG_REP_CTRL, 32'h1 << REP_CTRL_LOAD, slverr);
   expect_eq("PSLVERR of REP_CTRL.LOAD", 64'(slverr), 64'(0));
   for (int unsigned i = 0; i < 200 && busy !== 1'b1; i++) @(posedge clk);
@@ -509,22 +522,33 @@ task automatic repair_window_round(input int unsigned place, input int unsigned 
   end
   repair_pulse($sformatf("in a load command, %s", what), 4, pin_cycle);
 
-  // i_rst_n at the offset after the window update or the pulse
-  for (int unsigned i = 0; i < REPAIR_LOAD_LIMIT && mb_updates == updates_before; i++) begin
-    @(posedge clk);
-  end
-  if (mb_updates == updates_before) begin
-    fail($sformatf("no window update in the load command with %s", what));
-    return;
-  end
-  window_cycle = mb_last_update_cycle;
+  // i_rst_n at the offset from the window update, before it from the
+  // shift length of the first round
   rises_before = mb_part_rises;
-  wait_cycles(offset);
+  if (offset < 0) begin
+    while (repair_shift_armed) @(posedge clk);
+    while (cycle + 1 < repair_shift_first + repair_shift_to_update - longint'(-offset)) begin
+      @(posedge clk);
+    end
+    window_cycle = repair_shift_first + repair_shift_to_update;
+  end else begin
+    for (int unsigned i = 0; i < REPAIR_LOAD_LIMIT && mb_updates == updates_before; i++) begin
+      @(posedge clk);
+    end
+    if (mb_updates == updates_before) begin
+      fail($sformatf("no window update in the load command with %s", what));
+      return;
+    end
+    window_cycle = mb_last_update_cycle;
+    if (repair_shift_to_update == 0) repair_shift_to_update = window_cycle - repair_shift_first;
+    wait_cycles(offset);
+  end
   repair_block_reset($sformatf("with %s", what), 10, release_cycle);
   reads_release = mb_rep_reads;
   rep_window_reset_cov.sample(mb_rep_reads - repair_fall_reads);
-  $display("RESULT: %s: window update at cycle %0d, i_rst_n released at %0d, %0d repair-area reads before the release",
-           what, window_cycle, release_cycle, mb_rep_reads - repair_fall_reads);
+  $display("RESULT: %s: window update at cycle %0d (%0d updates), i_rst_n released at %0d, %0d repair-area reads before the release",
+           what, window_cycle, mb_updates - updates_before, release_cycle,
+           mb_rep_reads - repair_fall_reads);
   if (mb_part_rises != rises_before) begin
     fail($sformatf("partition released between the window load and i_rst_n with %s", what));
   end
@@ -539,10 +563,10 @@ task automatic repair_window_round(input int unsigned place, input int unsigned 
     fail($sformatf("%0d repair-area reads after %s, expected a load from OTP of %0d",
                    mb_rep_reads - repair_fall_reads, what, 2 * NUM_MEMS));
   end
-  if (mb_last_update_cycle <= window_cycle || mb_last_update_cycle > mb_part_rise_cycle ||
+  if (mb_last_update_cycle <= release_cycle || mb_last_update_cycle > mb_part_rise_cycle ||
       mb_last_rep_read_cycle > mb_last_update_cycle) begin
-    fail($sformatf("partition released at cycle %0d without a load from OTP after the window update at %0d with %s",
-                   mb_part_rise_cycle, window_cycle, what));
+    fail($sformatf("partition released at cycle %0d without a load from OTP after the i_rst_n release at %0d with %s",
+                   mb_part_rise_cycle, release_cycle, what));
   end
   wait_quiet(200);
   mb_expect_status_bit($sformatf("after the load from OTP with %s", what), MB_ST_LOADED, 1'b1);
@@ -554,10 +578,10 @@ task automatic test_repair_window_reset();
   mb_load_case();
   repair_window_round(REPAIR_WINDOW_BEFORE, 0);
   repair_window_round(REPAIR_WINDOW_SHIFT, 0);
-  for (int unsigned offset = 2; offset <= 12; offset += 2) begin
+  for (int offset = -4; offset <= 12; offset += (offset < 2) ? 1 : 2) begin
     repair_window_round(REPAIR_WINDOW_BEFORE, offset);
   end
-  for (int unsigned offset = 0; offset <= 12; offset += 4) begin
+  for (int offset = 0; offset <= 12; offset += 4) begin
     repair_window_round(REPAIR_WINDOW_AFTER, offset);
   end
 endtask
