@@ -665,13 +665,14 @@ keep_tap_ctrl_due           with a slow OTP until the start is neither
                             after a TAP reset, then a TAP run that matches the
                             model
 rep_rst_window_rst          a load command with empty window records meets
-                            i_rep_rst_n before, inside or after the window
-                            shift, and i_rst_n from 4 cycles before to 12
-                            cycles after the window update or the pulse: no
-                            partition release before a load from OTP with
-                            its update, LOADED set, the fused records read
-                            back through the window, and APB reads in the
-                            first cycle after each pin rises
+                            i_rep_rst_n in the fence drain (AXI4 reads held
+                            at a slow subordinate), before, inside or after
+                            the window shift, and i_rst_n from 4 cycles
+                            before to 12 cycles after the window update or
+                            the pulse: no partition release before a load
+                            from OTP with its update, LOADED set, the fused
+                            records read back through the window, and APB
+                            reads in the first cycle after each pin rises
 mb_func_ce_high             case mb_groups3 with memory 1's functional port
                             writing random data to random addresses in every
                             cycle: no such write reaches the memory from two

@@ -449,14 +449,16 @@ endtask
 // Block reset between the window load and the load from OTP
 // ============================================================================
 // A load command meets a repair reset, so the window is loaded and then the
-// fused records from OTP. The repair reset comes before the window shift,
-// inside it, or after the window's update in the partition-reset hold.
+// fused records from OTP. The repair reset comes while the fence drains
+// with AXI4 reads outstanding, before the window shift, inside it, or after
+// the window's update in the partition-reset hold.
 // i_rst_n is placed from 4 cycles before the update to 12 cycles after it
 // or after the pulse, into the first reads of the load from OTP, and the
 // partition must not run before the fused records are in the collars.
 localparam int unsigned REPAIR_WINDOW_BEFORE = 0;
 localparam int unsigned REPAIR_WINDOW_SHIFT  = 1;
 localparam int unsigned REPAIR_WINDOW_AFTER  = 2;
+localparam int unsigned REPAIR_WINDOW_DRAIN  = 3;
 
 // First chain shift of a load command, and its distance to the window
 // update, measured in the first round
@@ -485,7 +487,7 @@ task automatic repair_window_round(input int unsigned place, input int offset);
 
   what = $sformatf("a repair reset %s the window shift and i_rst_n %0d cycles later",
                    place == REPAIR_WINDOW_BEFORE ? "before" : place == REPAIR_WINDOW_SHIFT ? "in" :
-                   "after", offset);
+                   place == REPAIR_WINDOW_DRAIN ? "in the fence drain before" : "after", offset);
   fused = 1'b0;
   for (int k = 0; k < NUM_MEMS; k++) begin
     if ((mb_fuse_record(k) & mb_rec_mask(k)) != '0) fused = 1'b1;
@@ -509,6 +511,9 @@ task automatic repair_window_round(input int unsigned place, input int offset);
   expect_eq("PSLVERR of REP_CTRL.LOAD", 64'(slverr), 64'(0));
   for (int unsigned i = 0; i < 200 && busy !== 1'b1; i++) @(posedge clk);
   if (busy !== 1'b1) fail($sformatf("load command with %s never ran", what));
+  if (place == REPAIR_WINDOW_DRAIN && part_rst_n !== 1'b1) begin
+    fail($sformatf("fence already drained for %s", what));
+  end
   if (place == REPAIR_WINDOW_SHIFT) begin
     for (int unsigned i = 0; i < REPAIR_LOAD_LIMIT && rep_shift !== 1'b1; i++) @(posedge clk);
     wait_cycles(20);
@@ -584,6 +589,20 @@ task automatic test_repair_window_reset();
   for (int offset = 0; offset <= 12; offset += 4) begin
     repair_window_round(REPAIR_WINDOW_AFTER, offset);
   end
+
+  // AXI4 reads of the partition held at a slow subordinate, so that the
+  // repair reset falls while the fence drains
+  wait_part_out_of_reset(4000);
+  if_ref_start();
+  if_cmp_on = 1'b0;
+  if_traffic_on();
+  ift_slow_port(1'b1);
+  wait_cycles(400);
+  for (int offset = -2; offset <= 4; offset += 2) begin
+    repair_window_round(REPAIR_WINDOW_DRAIN, offset);
+  end
+  u_if_mgr.issue = 1'b0;
+  ift_slow_port(1'b0);
 endtask
 
 // ============================================================================
