@@ -20,6 +20,7 @@ rtl/nsn_tpx_obs_point.sv
 rtl/nsn_fence.sv
 rtl/nsn_kon_slice.sv
 rtl/nsn_kon_rep.sv
+rtl/nsn_kon_vdt.sv
 rtl/nsn_kon.sv
 rtl/nsn_fifo.sv
 rtl/nsn_secded.sv

@@ -387,24 +387,12 @@ module nsn_kon
   // ==========================================================================
   logic                     busy_r;
   logic                     reg_run_r;
-  start_src_e               source_r;
   logic                     ckpt_cmp_en_r;
   logic                     final_cmp_en_r;
   logic                     in_system_r;
   logic                     run_start_r;
   logic                     fetch_start_r;
-  logic                     refused_r;
-
   logic                     desc_ok_r;
-  logic                     seq_ok_r;
-  logic                     final_ok_r;
-  reason_e                  reason_r;
-  reason_e                  reason_nxt;
-  logic                     done_r;
-  logic                     pass_rail_r;
-  logic                     pass_rail_nxt;
-  logic                     fail_rail_r;
-  logic                     fail_rail_nxt;
 
   logic                     pwr_req_r;
   logic                     pwr_req_nxt;
@@ -759,186 +747,61 @@ module nsn_kon
   end
 
   // ==========================================================================
-  // Verdict
+  // Verdict and run status
   // ==========================================================================
-  reason_e cause;
-  reason_e reason_run;
-  reason_e reason_end;
-  logic    pass_end;
-  logic    fail_end;
-  logic    lb_good;
-  logic    phase_fail_evt;
-
-  assign phase_fail_evt = (state_r == KON_MBIST) && i_phase_done && i_phase_fail;
-  assign lb_good        = seq_ok_r && final_ok_r;
-
-  // first cause of this cycle
-  always_comb begin
-    cause = RSN_NONE;
-    if (desc_err_evt) begin
-      cause = i_desc_ded ? RSN_DESC_DED : RSN_DESC_INVALID;
-    end else if (len_refused_evt) begin
-      cause = RSN_DESC_INVALID;
-    end else if (results_live && i_stream_ded) begin
-      cause = RSN_STREAM_DED;
-    end else if (results_live && ckpt_cmp_en_r && i_ckpt_fail) begin
-      cause = RSN_CKPT_FAIL;
-    end else if (results_live && final_cmp_en_r && i_final_done && !i_final_pass) begin
-      cause = RSN_FINAL_FAIL;
-    end else if (start_wdog_exp) begin
-      cause = RSN_START_WDOG;
-    end else if (run_wdog_exp) begin
-      cause = RSN_RUN_WDOG;
-    end else if (busy_r && abort_req) begin
-      cause = RSN_ABORT;
-    end else if (load_ded_evt) begin
-      cause = RSN_STREAM_DED;
-    end else if (phase_fail_evt) begin
-      cause = RSN_MBIST;
-    end else if (rep_lost_evt) begin
-      cause = RSN_REP_LOAD;
-    end
-  end
-
-  assign reason_run = (reason_r != RSN_NONE) ? reason_r : cause;
-
-  // A run with no recorded cause can still lack its final compare
-  always_comb begin
-    if (reason_run != RSN_NONE) begin
-      reason_end = reason_run;
-    end else if (cmd_run) begin
-      reason_end = RSN_REP_LOAD;
-    end else if (!desc_ok_r) begin
-      reason_end = RSN_DESC_INVALID;
-    end else if (mb_run && !mb_ok) begin
-      reason_end = RSN_ABORT;
-    end else if (lb_run && !seq_ok_r) begin
-      reason_end = RSN_ABORT;
-    end else if (lb_run && !final_cmp_en_r) begin
-      reason_end = RSN_NO_GOLDEN;
-    end else if (lb_run && !final_ok_r) begin
-      reason_end = RSN_FINAL_FAIL;
-    end else begin
-      reason_end = RSN_NONE;
-    end
-  end
-
-  // A load command and a repair lost outside a run give REP_LOAD at once
-  always_comb begin
-    reason_nxt = reason_r;
-    if (start_accept) begin
-      reason_nxt = RSN_NONE;
-    end else if (cmd_accept || lost_go) begin
-      reason_nxt = RSN_REP_LOAD;
-    end else if (enter_done) begin
-      reason_nxt = reason_end;
-    end else if (busy_r) begin
-      reason_nxt = reason_run;
-    end
-  end
-
-  // The two rails are computed from opposite forms of the same conditions
-  // and kept in separate flops, so a single fault cannot show a pass.
-  assign pass_end = (reason_run == RSN_NONE) && !cmd_run && desc_ok_r && (!mb_run || mb_ok)
-                    && (!lb_run || lb_good);
-  assign fail_end = (reason_run != RSN_NONE) || cmd_run || !desc_ok_r || (mb_run && !mb_ok)
-                    || (lb_run && !lb_good);
-
-  always_comb begin
-    pass_rail_nxt = pass_rail_r;
-    if (run_accept || lost_go) begin
-      pass_rail_nxt = 1'b0;
-    end else if (enter_done) begin
-      pass_rail_nxt = pass_end;
-    end
-  end
-
-  always_comb begin
-    fail_rail_nxt = fail_rail_r;
-    if (run_accept || lost_go) begin
-      fail_rail_nxt = 1'b1;
-    end else if (enter_done) begin
-      fail_rail_nxt = fail_end;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pass_rail_r <= 1'b0;
-      fail_rail_r <= 1'b1;
-      reason_r    <= RSN_NONE;
-    end else begin
-      pass_rail_r <= pass_rail_nxt;
-      fail_rail_r <= fail_rail_nxt;
-      reason_r    <= reason_nxt;
-    end
-  end
-
-  // completion flags of the run
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      desc_ok_r  <= 1'b0;
-      seq_ok_r   <= 1'b0;
-      final_ok_r <= 1'b0;
-    end else if (run_accept) begin
-      desc_ok_r  <= start_accept && start_reg_run;
-      seq_ok_r   <= 1'b0;
-      final_ok_r <= 1'b0;
-    end else if (busy_r) begin
-      if ((state_r == KON_FENCE) && results_live && i_desc_done && !i_desc_err) begin
-        desc_ok_r <= 1'b1;
-      end
-      if ((state_r == KON_TEST) && i_seq_done && !i_seq_aborted) begin
-        seq_ok_r <= 1'b1;
-      end
-      if (final_cmp_en_r && i_final_done && i_final_pass) begin
-        final_ok_r <= 1'b1;
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Run status
-  // ==========================================================================
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      busy_r         <= 1'b0;
-      done_r         <= 1'b0;
-      in_system_r    <= 1'b0;
-      reg_run_r      <= 1'b0;
-      source_r       <= SRC_PWR_GOOD;
-      ckpt_cmp_en_r  <= 1'b0;
-      final_cmp_en_r <= 1'b0;
-      run_start_r    <= 1'b0;
-      fetch_start_r  <= 1'b0;
-      refused_r      <= 1'b0;
-    end else begin
-      run_start_r   <= run_accept;
-      fetch_start_r <= start_accept && !start_reg_run;
-      refused_r     <= start_refused;
-      if (start_accept) begin
-        source_r <= start_src;
-      end else if (cmd_accept) begin
-        source_r <= i_rep_load_tap ? SRC_TAP : SRC_APB;
-      end
-      if (run_accept) begin
-        busy_r         <= 1'b1;
-        done_r         <= 1'b0;
-        in_system_r    <= 1'b1;
-        reg_run_r      <= start_accept && start_reg_run;
-        ckpt_cmp_en_r  <= start_accept && !start_reg_run;
-        final_cmp_en_r <= start_accept && (!start_reg_run || i_golden_en);
-      end else if (enter_done) begin
-        busy_r      <= 1'b0;
-        done_r      <= 1'b1;
-        in_system_r <= 1'b0;
-      end else if (lost_go) begin
-        done_r <= 1'b0;
-      end else if (lost_done) begin
-        done_r <= 1'b1;
-      end
-    end
-  end
+  nsn_kon_vdt u_vdt (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_state         (state_r),
+      .i_start_accept  (start_accept),
+      .i_start_reg_run (start_reg_run),
+      .i_start_src     (start_src),
+      .i_start_refused (start_refused),
+      .i_cmd_accept    (cmd_accept),
+      .i_run_accept    (run_accept),
+      .i_enter_done    (enter_done),
+      .i_lost_go       (lost_go),
+      .i_lost_done     (lost_done),
+      .i_results_live  (results_live),
+      .i_abort_req     (abort_req),
+      .i_start_wdog_exp(start_wdog_exp),
+      .i_run_wdog_exp  (run_wdog_exp),
+      .i_cmd           (cmd_run),
+      .i_mb_run        (mb_run),
+      .i_lb_run        (lb_run),
+      .i_mb_ok         (mb_ok),
+      .i_desc_err_evt  (desc_err_evt),
+      .i_len_refused   (len_refused_evt),
+      .i_load_ded      (load_ded_evt),
+      .i_rep_lost      (rep_lost_evt),
+      .i_rep_load_tap  (i_rep_load_tap),
+      .i_desc_done     (i_desc_done),
+      .i_desc_err      (i_desc_err),
+      .i_desc_ded      (i_desc_ded),
+      .i_stream_ded    (i_stream_ded),
+      .i_seq_done      (i_seq_done),
+      .i_seq_aborted   (i_seq_aborted),
+      .i_final_done    (i_final_done),
+      .i_final_pass    (i_final_pass),
+      .i_ckpt_fail     (i_ckpt_fail),
+      .i_golden_en     (i_golden_en),
+      .i_phase_done    (i_phase_done),
+      .i_phase_fail    (i_phase_fail),
+      .o_busy          (busy_r),
+      .o_done          (o_done),
+      .o_in_system     (in_system_r),
+      .o_reg_run       (reg_run_r),
+      .o_source        (o_source),
+      .o_ckpt_cmp_en   (ckpt_cmp_en_r),
+      .o_final_cmp_en  (final_cmp_en_r),
+      .o_run_start     (run_start_r),
+      .o_fetch_start   (fetch_start_r),
+      .o_refused       (o_start_refused),
+      .o_desc_ok       (desc_ok_r),
+      .o_reason        (o_reason),
+      .o_pass_rail     (o_pass_rail),
+      .o_fail_rail     (o_fail_rail)
+  );
 
   // ==========================================================================
   // Fence
@@ -1113,19 +976,13 @@ module nsn_kon
   assign o_pwr_req       = pwr_req_r || if_pwr_req;
   assign o_test_mode     = test_mode_r || if_test_mode;
   assign o_in_system     = in_system_r || if_session;
-  assign o_done          = done_r;
-  assign o_pass_rail     = pass_rail_r;
-  assign o_fail_rail     = fail_rail_r;
   // The bank reads busy from the cycle a load falls due, so it takes no
   // enable, start or command in the cycle that a start event is kept.
   assign o_busy          = busy_r || load_due || (state_r == KON_LOAD) || chain_hold;
   assign o_run_busy      = busy_r;
-  assign o_reason        = reason_r;
   assign o_state         = state_r;
-  assign o_source        = source_r;
   assign o_run_start     = run_start_r || if_run_start;
   assign o_if_active     = if_session;
-  assign o_start_refused = refused_r;
 
   // ==========================================================================
   // Assertions
@@ -1165,17 +1022,6 @@ module nsn_kon
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     busy_r |-> run_age_r <= run_bound_r + run_hold_r);
 
-  // dual rail
-  a_rails_differ :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_rail_r != fail_rail_r);
-
-  a_pass_only_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pass_rail_r |-> done_r && (reason_r == RSN_NONE));
-
-  a_pass_rise :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(pass_rail_r) |-> $rose(done_r));
-
   // partition reset rule
   a_prst_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1201,9 +1047,6 @@ module nsn_kon
   ));
 
   // run status
-  a_busy_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(busy_r && done_r));
-
   a_busy_states :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     busy_r == ((state_r inside {KON_FENCE, KON_TOKEN, KON_MBIST, KON_TEST, KON_RELEASE, KON_PRST})
@@ -1212,11 +1055,6 @@ module nsn_kon
   a_seq_start_in_test :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     seq_start_r |-> (state_r == KON_TEST) && test_mode_r);
-
-  // results of the last run give no cause in the run start cycle
-  a_no_stale_cause :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    run_start_r |=> !(reason_r inside {RSN_STREAM_DED, RSN_CKPT_FAIL, RSN_FINAL_FAIL}));
 
   // in-field testing and key-on runs never overlap
   a_if_apart :

@@ -296,7 +296,7 @@ module kon_bound
 
   // A session start shows on the same output, also in the cycle a session
   // that wraps ends on a lost repair, so the key-on pulse is read inside.
-  assign run_start = u_kon.run_start_r;
+  assign run_start = u_kon.u_vdt.run_start_r;
 
   // ==========================================================================
   // Previous cycle
@@ -395,7 +395,7 @@ module kon_bound
   span_t finish;
   span_t deadline;
 
-  assign run_busy    = u_kon.busy_r;
+  assign run_busy    = u_kon.u_vdt.busy_r;
   assign fired       = u_kon.wdog_fired_r;
   assign giveup_sent = u_kon.u_rep.giveup_sent_r;
   assign load_issued = u_kon.u_rep.load_issued_r;

@@ -478,10 +478,10 @@ module tb_kon_bound_sva;
     if (rst_n && phase_start) begin
       mb_phases <= mb_phases + 1;
     end
-    if (rst_n && u_kon.busy_r && (kon_state_q == 4'd9) && (u_kon.state_r == 4'd5)) begin
+    if (rst_n && u_kon.u_vdt.busy_r && (kon_state_q == 4'd9) && (u_kon.state_r == 4'd5)) begin
       run_loads <= run_loads + 1;
     end
-    if (rst_n && !u_kon.busy_r && load_giveup) begin
+    if (rst_n && !u_kon.u_vdt.busy_r && load_giveup) begin
       out_quits <= out_quits + 1;
     end
     if (rst_n && done && !done_q && u_kon.u_rep.cmd_r) begin
@@ -537,7 +537,7 @@ module tb_kon_bound_sva;
     cmd_refused_q <= rst_n && rep_load_cmd && (busy || if_active || if_cfg_in.enable);
     cmd_alone_q   <= rst_n && rep_load_cmd && !u_kon.start_accept;
     cmd_tap_q     <= load_tap;
-    if (rst_n && cmd_refused_q && u_kon.run_start_r) begin
+    if (rst_n && cmd_refused_q && u_kon.u_vdt.run_start_r) begin
       $error("FAIL: load command taken while busy or in-field testing was on");
       cmd_errors <= cmd_errors + 1;
     end else if (rst_n && done && !done_q && u_kon.u_rep.cmd_r && pass_rail) begin
@@ -546,7 +546,7 @@ module tb_kon_bound_sva;
     end
 
     // a taken load command reads the side that wrote it
-    if (rst_n && cmd_alone_q && u_kon.run_start_r) begin
+    if (rst_n && cmd_alone_q && u_kon.u_vdt.run_start_r) begin
       if (source != (cmd_tap_q ? SRC_TAP : SRC_APB)) begin
         $error("FAIL: load command of the %s taken with source %0d", cmd_tap_q ? "TAP" : "APB",
                source);
@@ -562,7 +562,7 @@ module tb_kon_bound_sva;
       if (u_kon.cmd_accept) begin
         cmd_taken <= cmd_taken + 1;
       end
-      if (u_kon.busy_r) begin
+      if (u_kon.u_vdt.busy_r) begin
         cmd_in_run <= cmd_in_run + 1;
       end
       if (if_active || if_cfg_in.enable) begin
@@ -640,14 +640,14 @@ module tb_kon_bound_sva;
   assign request     = reg_start || start_event || rep_load_cmd;
 
   // the event of the last cycle is kept unless the unit took it
-  assign kept = (kept_r || start_open_q) && !u_kon.run_start_r;
+  assign kept = (kept_r || start_open_q) && !u_kon.u_vdt.run_start_r;
 
   always_ff @(posedge clk) begin
     sm_start_q <= sm_start;
     sm_abort_q <= sm_abort;
     live_age   <= !rst_n ? 0 : (live_age < 100) ? live_age + 1 : live_age;
     request_q  <= request;
-    if (rst_n && u_kon.run_start_r) begin
+    if (rst_n && u_kon.u_vdt.run_start_r) begin
       key_starts <= key_starts + 1;
     end
 
@@ -666,7 +666,7 @@ module tb_kon_bound_sva;
       if (kept && !kept_r) begin
         kept_starts <= kept_starts + 1;
       end
-      if (kept_r && u_kon.run_start_r) begin
+      if (kept_r && u_kon.u_vdt.run_start_r) begin
         kept_ran <= kept_ran + 1;
       end
       if (kept && abort_event) begin
@@ -683,7 +683,7 @@ module tb_kon_bound_sva;
       end
 
       // After a cancel only a new request may start a run
-      if (cancelled_r && u_kon.run_start_r && !request_q) begin
+      if (cancelled_r && u_kon.u_vdt.run_start_r && !request_q) begin
         $error("FAIL: a run started from a kept start that an abort had cancelled");
         kept_errors <= kept_errors + 1;
       end

@@ -39,6 +39,7 @@ UNIT_TEST = {
     "nsn_tpx.sv": "unit-tb_nsn_seq",
     "nsn_kon.sv": "unit-tb_nsn_kon_mb+unit-tb_nsn_kon",
     "nsn_kon_rep.sv": "unit-tb_nsn_kon_mb+unit-tb_nsn_kon",
+    "nsn_kon_vdt.sv": "unit-tb_nsn_kon_mb+unit-tb_nsn_kon",
     "nsn_kon_slice.sv": "unit-tb_nsn_kon",
     "nsn_fence.sv": "unit-tb_nsn_fence",
     "nsn_gld.sv": "unit-tb_nsn_gld",

@@ -3,5 +3,6 @@ rtl/nsn_sync.sv
 rtl/nsn_fence.sv
 rtl/nsn_kon_slice.sv
 rtl/nsn_kon_rep.sv
+rtl/nsn_kon_vdt.sv
 rtl/nsn_kon.sv
 dv/unit/tb_nsn_kon.sv
