@@ -30,6 +30,7 @@ rtl/nsn_acc_pkg.sv
 rtl/nsn_tap.sv
 rtl/nsn_acc_cdc.sv
 rtl/nsn_acc_mb.sv
+rtl/nsn_acc_ctl.sv
 rtl/nsn_acc.sv
 rtl/nsn_mbist_span.sv
 rtl/nsn_mbist_len.sv

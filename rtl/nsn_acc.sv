@@ -157,13 +157,6 @@ module nsn_acc
   localparam logic [3:0] PAGE_BUF = 4'h1;
   localparam int unsigned CFG_IDX_W = 4;
 
-  // CTRL fields
-  localparam int unsigned CTRL_START = 0;
-  localparam int unsigned CTRL_ABORT = 1;
-  localparam int unsigned CTRL_CFG_SRC = 2;
-  localparam int unsigned CTRL_COMP_ENTER = 3;
-  localparam int unsigned CTRL_COMP_EXIT = 4;
-
   // STATUS fields
   localparam int unsigned STATUS_STATE_LSB = 8;
   localparam int unsigned STATUS_LOCKOUT = 12;
@@ -388,25 +381,17 @@ module nsn_acc
   // ==========================================================================
   // Ownership and write checks
   // ==========================================================================
-  logic reg_start_r;
-  logic tap_start_r;
-  logic session_r;
-  logic session_tap_r;
   logic run_busy;
-  logic foreign_run;
   logic tap_run;
-  logic start_req;
-  logic abort_req;
-  logic enter_req;
-  logic exit_req;
-  logic ctrl_err;
-  logic ctrl_if_err;
+  logic session;
+  logic session_tap;
   logic apb_wr_err;
   logic apb_wr_ok;
   logic tap_reg;
   logic tap_ate;
   logic tap_misr;
   logic tap_locked;
+  logic ate_err;
   logic tap_wr_err;
   logic tap_wr_ok;
   logic wr_ok;
@@ -420,35 +405,13 @@ module nsn_acc
   logic [1:0] if_ctrl_hit_src;
   logic [1:0] if_enable_req_src;
   logic [1:0] wr_err_src;
-  logic if_refused_apb_r;
-  logic if_refused_tap_r;
   logic mb_load_pending;
   logic mb_load_apb;
   logic mb_cmd_pending;
   logic chain_held;
 
-  // A start or load command in flight counts as busy until the key-on
-  // manager reports it
-  assign run_busy = i_busy || reg_start_r || tap_start_r || mb_load_pending;
-
   // A load command is a run of its own source
   assign o_rep_load_tap = o_rep_load_cmd && !mb_load_apb;
-
-  // A readout or a load outside a run keeps the source of the run before it,
-  // so the TAP owns only a run or load command it started.
-  assign tap_run = i_run_busy && (i_source == SRC_TAP);
-
-  // An in-system run is any run the TAP did not start
-  assign foreign_run = (i_in_system && (i_source != SRC_TAP)) || reg_start_r || mb_load_apb || if_on;
-
-  // The TAP may not write CTRL, so only the APB access is checked against it
-  assign start_req = hit_ctrl_src[BANK_APB] && i_pstrb[0] && i_pwdata[CTRL_START];
-  assign abort_req = hit_ctrl_src[BANK_APB] && i_pstrb[0] && i_pwdata[CTRL_ABORT];
-  assign enter_req = hit_ctrl_src[BANK_APB] && i_pstrb[0] && i_pwdata[CTRL_COMP_ENTER];
-  assign exit_req = hit_ctrl_src[BANK_APB] && i_pstrb[0] && i_pwdata[CTRL_COMP_EXIT];
-
-  assign ctrl_err = (start_req && !abort_req && (run_busy || session_tap_r)) ||
-      ((enter_req || exit_req) && (run_busy || session_tap_r || (enter_req && exit_req)));
 
   // In-field testing counts as enabled until nsn_kon has ended its session,
   // so a disable written during a slice keeps the refusals until the slice
@@ -457,10 +420,7 @@ module nsn_acc
   assign if_ctrl_hit = if_ctrl_hit_src[tap_exec];
   assign if_ctrl_new = merge_bytes(if_ctrl_word, wdata, strb);
   assign if_enable_req = if_enable_req_src[tap_exec];
-  assign if_enable_ok = !run_busy && i_done && i_pass && !session_r && !if_on;
-
-  // CTRL.ABORT alone stays open, because an abort ends the session
-  assign ctrl_if_err = if_on && ((start_req && !abort_req) || enter_req || exit_req);
+  assign if_enable_ok = !run_busy && i_done && i_pass && !session && !if_on;
 
   // MBIST configuration, repair commands and window writes also wait for the chain
   assign chain_held = i_chain_busy || mb_cmd_pending;
@@ -482,18 +442,51 @@ module nsn_acc
     assign wr_err_src[s] = !mapped_src[s] || (config_reg_src[s] && run_busy) || if_err || mb_err;
   end
 
-  assign apb_wr_err = wr_err_src[BANK_APB] || ctrl_err || ctrl_if_err;
-  assign apb_wr_ok = wr_access && !apb_wr_err;
-
   // The TAP controls runs through ATE_CTRL only, so it may not write CTRL
   assign tap_reg = tap_exec && (op.kind == OP_REG);
   assign tap_ate = tap_exec && (op.kind == OP_ATE);
   assign tap_misr = tap_exec && (op.kind == OP_MISR);
-  assign tap_locked = (tap_reg || tap_ate) && foreign_run;
   assign tap_wr_err = wr_err_src[BANK_TAP] || hit_ctrl_src[BANK_TAP] || tap_locked;
   assign tap_wr_ok = tap_reg && op.write && !tap_wr_err;
 
   assign wr_ok = apb_wr_ok || tap_wr_ok;
+
+  // ==========================================================================
+  // Run control and compression session
+  // ==========================================================================
+  nsn_acc_ctl u_ctl (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_apb_wr         (wr_access),
+      .i_apb_reg_err    (wr_err_src[BANK_APB]),
+      .i_ctrl_hit       (hit_ctrl_src[BANK_APB] && i_pstrb[0]),
+      .i_ctrl_byte      (i_pwdata[7:0]),
+      .o_apb_wr_err     (apb_wr_err),
+      .o_apb_wr_ok      (apb_wr_ok),
+      .i_tap_reg        (tap_reg),
+      .i_tap_ate        (tap_ate),
+      .i_ate_cmd        (op.data[ATE_CFG_SRC:0]),
+      .i_tap_rst        (tap_rst),
+      .o_tap_locked     (tap_locked),
+      .o_ate_err        (ate_err),
+      .i_busy           (i_busy),
+      .i_run_busy       (i_run_busy),
+      .i_source         (i_source),
+      .i_in_system      (i_in_system),
+      .i_if_on          (if_on),
+      .i_mb_load_pending(mb_load_pending),
+      .i_mb_load_apb    (mb_load_apb),
+      .o_run_busy       (run_busy),
+      .o_tap_run        (tap_run),
+      .o_session        (session),
+      .o_session_tap    (session_tap),
+      .o_reg_start      (o_reg_start),
+      .o_reg_cfg_src    (o_reg_cfg_src),
+      .o_reg_abort      (o_reg_abort),
+      .o_tap_start      (o_tap_start),
+      .o_tap_cfg_src    (o_tap_cfg_src),
+      .o_tap_abort      (o_tap_abort)
+  );
 
   // ==========================================================================
   // Configuration record
@@ -531,7 +524,7 @@ module nsn_acc
   // force, so CFG2 reads 50 percent during a session.
   always_comb begin
     o_cfg = cfg_r;
-    if (session_r) begin
+    if (session) begin
       o_cfg.comp_mode = 1'b1;
       o_cfg.budget    = BUDGET_50;
     end
@@ -563,8 +556,8 @@ module nsn_acc
       .o_load_pending  (mb_load_pending),
       .o_load_apb      (mb_load_apb),
       .o_cmd_pending   (mb_cmd_pending),
-      .i_session       (session_r),
-      .i_session_tap   (session_tap_r),
+      .i_session       (session),
+      .i_session_tap   (session_tap),
       .i_mb_desc_we    (i_mb_desc_we),
       .i_mb_desc_cfg   (i_mb_desc_cfg),
       .o_mb_cfg        (o_mb_cfg),
@@ -633,113 +626,6 @@ module nsn_acc
   assign o_reg_golden_en = golden_en_r;
 
   // ==========================================================================
-  // Run control
-  // ==========================================================================
-  logic reg_cfg_src_r;
-  logic reg_abort_r;
-  logic ate_start;
-  logic ate_abort;
-  logic ate_enter;
-  logic ate_exit;
-  logic ate_err;
-  logic ate_ok;
-  logic tap_cfg_src_r;
-  logic tap_abort_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      reg_start_r   <= 1'b0;
-      reg_cfg_src_r <= 1'b0;
-      reg_abort_r   <= 1'b0;
-    end else begin
-      reg_start_r <= apb_wr_ok && start_req && !abort_req;
-      reg_abort_r <= apb_wr_ok && abort_req;
-      if (apb_wr_ok && start_req && !abort_req) begin
-        reg_cfg_src_r <= wdata[CTRL_CFG_SRC];
-      end
-    end
-  end
-
-  // A start refused while in-field testing is enabled still reaches nsn_kon,
-  // which sets IF_STATUS.START_REFUSED. It is passed on only while still
-  // enabled, so nsn_kon, blocking starts on the same levels, never takes it.
-  assign o_reg_start = reg_start_r || (if_refused_apb_r && if_on);
-  assign o_reg_cfg_src = reg_cfg_src_r;
-  assign o_reg_abort = reg_abort_r;
-
-  // ATE_CTRL commands are refused as a whole
-  assign ate_start = op.data[ATE_START];
-  assign ate_abort = op.data[ATE_ABORT];
-  assign ate_enter = op.data[ATE_COMP_ENTER];
-  assign ate_exit = op.data[ATE_COMP_EXIT];
-
-  assign ate_err = foreign_run || (ate_start && !ate_abort && run_busy) ||
-      ((ate_enter || ate_exit) && (run_busy || (session_r && !session_tap_r) ||
-      (ate_enter && ate_exit)));
-  assign ate_ok = tap_ate && !ate_err;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tap_start_r   <= 1'b0;
-      tap_cfg_src_r <= 1'b0;
-      tap_abort_r   <= 1'b0;
-    end else begin
-      tap_start_r <= ate_ok && ate_start && !ate_abort;
-      tap_abort_r <= ate_ok && ate_abort;
-      if (ate_ok && ate_start && !ate_abort) begin
-        tap_cfg_src_r <= op.data[ATE_CFG_SRC];
-      end
-    end
-  end
-
-  // The TAP aborts only a run it started, and never an in-field session.
-  // Its reset is a level, held until the run has ended.
-  assign o_tap_start   = tap_start_r || (if_refused_tap_r && if_on);
-  assign o_tap_cfg_src = tap_cfg_src_r;
-  assign o_tap_abort   = tap_run && !if_on && (tap_abort_r || tap_rst);
-
-  // ==========================================================================
-  // Compression session
-  // ==========================================================================
-  logic apb_enter;
-  logic apb_exit;
-  logic tap_enter;
-  logic tap_exit;
-  logic session_drop_r;
-  logic session_drop;
-
-  assign apb_enter = apb_wr_ok && enter_req;
-  assign apb_exit = apb_wr_ok && exit_req;
-  assign tap_enter = ate_ok && ate_enter;
-  assign tap_exit = ate_ok && ate_exit;
-
-  // A session of the TAP ends on its reset, but only between runs, so the
-  // record never changes under a run.
-  assign session_drop = session_drop_r && !run_busy;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      session_r      <= 1'b0;
-      session_tap_r  <= 1'b0;
-      session_drop_r <= 1'b0;
-    end else begin
-      if (apb_enter || tap_enter) begin
-        session_r     <= 1'b1;
-        session_tap_r <= tap_enter;
-      end else if (apb_exit || tap_exit || session_drop) begin
-        session_r     <= 1'b0;
-        session_tap_r <= 1'b0;
-      end
-
-      if (tap_enter || tap_exit || session_drop || !session_tap_r) begin
-        session_drop_r <= 1'b0;
-      end else if (tap_rst) begin
-        session_drop_r <= 1'b1;
-      end
-    end
-  end
-
-  // ==========================================================================
   // In-field registers
   // ==========================================================================
   logic [SLICE_W-1:0] if_slice_len_r;
@@ -750,8 +636,6 @@ module nsn_acc
   logic [ MISS_W-1:0] if_miss_r;
   logic [ WDOG_W-1:0] if_slice_r;
   logic               if_clear_r;
-  logic               if_start_apb;
-  logic               if_start_tap;
 
   always_comb begin
     if_ctrl_word                            = '0;
@@ -801,18 +685,11 @@ module nsn_acc
     end
   end
 
-  assign if_start_apb = wr_access && start_req && !abort_req && if_on;
-  assign if_start_tap = tap_ate && ate_start && !ate_abort && if_on;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      if_clear_r       <= 1'b0;
-      if_refused_apb_r <= 1'b0;
-      if_refused_tap_r <= 1'b0;
+      if_clear_r <= 1'b0;
     end else begin
-      if_clear_r       <= wr_ok && (addr == ADDR_IF_CLEAR) && strb[0] && wdata[0];
-      if_refused_apb_r <= if_start_apb;
-      if_refused_tap_r <= if_start_tap;
+      if_clear_r <= wr_ok && (addr == ADDR_IF_CLEAR) && strb[0] && wdata[0];
     end
   end
 
@@ -901,7 +778,7 @@ module nsn_acc
     status_word[STATUS_LOCKOUT]      = irq_status_r[IRQ_LOCKOUT];
     status_word[13]                  = sec_seen_r;
     status_word[14]                  = ded_seen_r;
-    status_word[STATUS_COMP_ACTIVE]  = session_r;
+    status_word[STATUS_COMP_ACTIVE]  = session;
     status_word[17:16]               = i_source;
   end
 
@@ -1020,7 +897,7 @@ module nsn_acc
     ate_status[ATE_ST_BUSY]    = i_busy;
     ate_status[ATE_ST_DONE]    = i_done;
     ate_status[ATE_ST_PASS]    = i_pass;
-    ate_status[ATE_ST_SESSION] = session_r;
+    ate_status[ATE_ST_SESSION] = session;
     ate_status[ATE_ST_TAP_RUN] = tap_run;
   end
 
@@ -1088,13 +965,6 @@ module nsn_acc
   a_enable_needs_select :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) i_penable |-> i_psel);
 
-  a_start_abort_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_reg_start && o_reg_abort));
-
-  a_tap_start_abort_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_tap_start && o_tap_abort))
-  else $error("nsn_acc: TAP start and abort together");
-
   a_arbiter_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(tap_exec && apb_bank))
   else $error("nsn_acc: APB and TAP on the bank in one cycle");
@@ -1104,8 +974,8 @@ module nsn_acc
     op_vld && !tap_exec |=> tap_exec || !op_vld)
   else $error("nsn_acc: TAP access waited more than one cycle");
 
-  a_locked_does_nothing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tap_locked |-> !wr_ok && !ate_ok)
+  a_locked_no_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tap_locked |-> !wr_ok)
   else $error("nsn_acc: a locked-out TAP access took effect");
 
   a_tap_no_ctrl :
@@ -1122,15 +992,6 @@ module nsn_acc
     wr_ok && if_on |-> !(config_reg || if_limit_reg || if_enable_req))
   else $error("nsn_acc: configuration write accepted while in-field testing is enabled");
 
-  a_if_no_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) if_on |=> !reg_start_r && !tap_start_r)
-  else $error("nsn_acc: start issued while in-field testing is enabled");
-
-  a_if_refused_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_reg_start && !reg_start_r) || (o_tap_start && !tap_start_r) |-> if_on)
-  else $error("nsn_acc: refused start passed on with in-field testing off");
-
   a_mb_frozen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wr_ok && mb_guarded |-> !run_busy && !if_on && !chain_held)
@@ -1144,12 +1005,8 @@ module nsn_acc
   else $error("nsn_acc: repair command passed on during a run or a chain operation");
 
   a_no_apb_load_in_tap_session :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mb_load_apb |-> $past(!session_tap_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mb_load_apb |-> $past(!session_tap))
   else $error("nsn_acc: APB load command passed on during a session of the TAP");
-
-  a_session_owner :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) session_tap_r |-> session_r)
-  else $error("nsn_acc: TAP session flag without a session");
 `endif
 
 endmodule

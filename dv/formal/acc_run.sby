@@ -10,13 +10,14 @@ depth 3
 smtbmc yices
 
 [script]
-read_slang --top acc_run nsn_pkg.sv nsn_acc_pkg.sv acc_run_tap.sv nsn_acc_mb.sv nsn_acc.sv acc_run.sv
+read_slang --top acc_run nsn_pkg.sv nsn_acc_pkg.sv acc_run_tap.sv nsn_acc_mb.sv nsn_acc_ctl.sv nsn_acc.sv acc_run.sv
 prep -top acc_run
 
 [files]
 ../../rtl/nsn_pkg.sv
 ../../rtl/nsn_acc_pkg.sv
 ../../rtl/nsn_acc_mb.sv
+../../rtl/nsn_acc_ctl.sv
 ../../rtl/nsn_acc.sv
 acc_run_tap.sv
 acc_run.sv

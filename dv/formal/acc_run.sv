@@ -156,7 +156,7 @@ module acc_run
   // manager does. The session flags are read from the bank by name.
   logic session_tap;
 
-  assign session_tap = u_acc.session_tap_r;
+  assign session_tap = u_acc.u_ctl.session_tap_r;
 
   always_comb begin
     assume (!penable || psel);

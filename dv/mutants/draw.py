@@ -48,6 +48,7 @@ UNIT_TEST = {
     "nsn_fifo.sv": "unit-tb_nsn_gld",
     "nsn_acc.sv": "unit-tb_nsn_acc+unit-tb_nsn_tap",
     "nsn_acc_mb.sv": "unit-tb_nsn_acc+unit-tb_nsn_tap",
+    "nsn_acc_ctl.sv": "unit-tb_nsn_acc+unit-tb_nsn_tap",
     "nsn_mbist.sv": "unit-tb_nsn_mbist",
     "nsn_mbist_seq.sv": "unit-tb_nsn_mbist",
     "nsn_mbist_chk.sv": "unit-tb_nsn_mbist",

@@ -1012,8 +1012,8 @@ bind tb_top tb_cover u_cover (
                    || (u_dut.u_kon.i_autostart && u_dut.u_kon.pwr_good_rise)),
     .i_abort_req  (u_dut.u_kon.abort_req),
     .i_load_due   (u_dut.u_kon.load_due),
-    .i_tap_abort_req(u_dut.u_acc.tap_abort_r),
+    .i_tap_abort_req(u_dut.u_acc.u_ctl.tap_abort_r),
     .i_tap_rst    (u_dut.u_acc.tap_rst),
-    .i_session    (u_dut.u_acc.session_r),
-    .i_session_tap(u_dut.u_acc.session_tap_r)
+    .i_session    (u_dut.u_acc.u_ctl.session_r),
+    .i_session_tap(u_dut.u_acc.u_ctl.session_tap_r)
 );
