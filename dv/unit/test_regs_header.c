@@ -1344,7 +1344,7 @@ static void check_added_codes(const char *number, const char *key, struct code_r
                               size_t count)
 {
   int         section = find_numbered_section(number);
-  char        text[4 * MAX_TEXT] = "";
+  char        text[8 * MAX_TEXT] = "";
   char        list[MAX_TEXT] = "";
   size_t      used = 0;
   int         depth = 0;
@@ -1356,10 +1356,12 @@ static void check_added_codes(const char *number, const char *key, struct code_r
         && strspn(lines[i + 1], "-") == strlen(lines[i + 1])) {
       break;
     }
-    if (strlen(text) + strlen(lines[i]) + 2 < sizeof text) {
-      strcat(text, " ");
-      strcat(text, lines[i]);
+    if (strlen(text) + strlen(lines[i]) + 2 >= sizeof text) {
+      fail("section %s longer than the text buffer", number);
+      return;
     }
+    strcat(text, " ");
+    strcat(text, lines[i]);
   }
   at = strstr(text, key);
   if (at == NULL) {
