@@ -1017,7 +1017,8 @@ ATE_CTRL    4       RUN_DONE    out: STATUS.DONE when the command ran
 ATE_CTRL    5       PASS        out: STATUS.PASS when the command ran
 ATE_CTRL    6       SESSION     out: STATUS.COMP_ACTIVE when the command ran
 ATE_CTRL    7       TAP_RUN     out: a run or load command started by the
-                                TAP is in progress
+                                TAP is in progress, or a start of the TAP is
+                                kept
 MISR_READ   63:0    MISR        out: the signature when the access ran
 MISR_READ   64      DONE        out: the last access completed
 =========== ======= =========== ===============================================
@@ -1035,7 +1036,10 @@ command written by the TAP is such a run. A readout and a repair load
 outside a run (section 15.12) are runs of no side, also when STATUS.SOURCE
 still names the TAP from its last run: an ATE_CTRL abort, TRST* or
 Test-Logic-Reset then does nothing, a start kept from i_sm_start or
-i_pwr_good stays kept, and TAP_RUN reads 0. A compression
+i_pwr_good stays kept, and TAP_RUN reads 0. An ATE_CTRL start that the
+key-on manager keeps (section 15.12) is owned by the TAP like its run.
+TAP_RUN reads 1 while it is kept, and an ATE_CTRL abort, TRST* or
+Test-Logic-Reset cancels it. A compression
 session forces comp_mode, and with it the 50 percent budget, for every run
 until it ends. It also forces the LBIST content, because a compression
 session never runs MBIST. CFG2 and MB_CFG0 read the forced values during the
@@ -1108,10 +1112,11 @@ TRST*           The controller and its request reset at once, also with
                 An access issued before TRST* may still be performed whole,
                 one not yet issued is not.
                 TRST* is synchronized into i_clk from the pin and aborts a run
-                owned by the TAP.
+                owned by the TAP or cancels its kept start.
 TLR             As TRST*, once Test-Logic-Reset is reached. The state is
-                synchronized into i_clk and aborts a run owned by the TAP
-                for as long as it lasts, also with TCK stopped.
+                synchronized into i_clk and aborts a run owned by the TAP,
+                or cancels its kept start, for as long as it lasts, also
+                with TCK stopped.
 =============== ===============================================================
 
 Either TAP reset also ends a session of the TAP, once no run is in progress
@@ -1964,7 +1969,9 @@ outside a run or a readout is kept, and the run starts when the chain is
 free. A kept start runs with the source of its own event, also when a
 refused APB start reached the key-on manager in the same cycle. CTRL.ABORT
 or a rise of i_sm_abort cancels a kept start, and no run or verdict
-follows.
+follows. An ATE_CTRL start that reaches the key-on manager as a load falls
+due is kept in the same way, and an ATE_CTRL abort, TRST* or
+Test-Logic-Reset also cancels it (section 13.3).
 
 Two verdict reasons are added to section 8.3: 14 MBIST (a memory with
 status 4 or 5, or a marked-read check failed) and 15 REP_LOAD (the repair

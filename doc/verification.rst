@@ -52,7 +52,8 @@ tb_nsn_gld      OTP latency and backpressure, SECDED injection, stale
 tb_nsn_acc      register map, access errors, wait states, write-1-to-clear,
                 in-field enable rule and refusals
 tb_nsn_tap      TAP controller, data registers, crossing, lockout, each reset
-                in mid-access
+                in mid-access, a kept ATE_CTRL start read as TAP_RUN and
+                cancelled by an ATE_CTRL abort, TRST* and Test-Logic-Reset
 tb_nsn_sav      write and read order at every depth and load spacing, both
                 CRCs against a bit-serial CRC-32 of the testbench, a flipped
                 bit in every bank, the clear at a slice start
@@ -75,7 +76,8 @@ tb_nsn_bira     400 random passes at every spare count, against a model of
                 search over spare assignments
 tb_nsn_kon_mb   the key-on manager's run contents, length refusal, MBIST
                 phase with aborts and watchdogs, every repair load case,
-                kept starts, load command and readout, lost repair
+                kept starts (o_tap_kept for a start of the TAP alone), load
+                command and readout, lost repair
 tb_nsn_params   START_WDOG and RUN_WDOG reset values of ``nsn_top`` against
                 the register header, the start-watchdog ratio rule and
                 RELEASE_CYC of at least 64

@@ -58,6 +58,7 @@ module nsn_acc
     // status from nsn_kon
     input  logic                         i_busy,
     input  logic                         i_run_busy,  // a run or load command, no readout
+    input  logic                         i_tap_kept,  // a start of the TAP is kept
     input  logic                         i_done,
     input  logic                         i_pass,
     input  reason_e                      i_reason,
@@ -471,6 +472,7 @@ module nsn_acc
       .o_ate_err        (ate_err),
       .i_busy           (i_busy),
       .i_run_busy       (i_run_busy),
+      .i_tap_kept       (i_tap_kept),
       .i_source         (i_source),
       .i_in_system      (i_in_system),
       .i_if_on          (if_on),

@@ -25,6 +25,7 @@ module nsn_acc_ctl
     // block state
     input  logic                       i_busy,
     input  logic                       i_run_busy,
+    input  logic                       i_tap_kept,
     input  start_src_e                 i_source,
     input  logic                       i_in_system,
     input  logic                       i_if_on,
@@ -60,6 +61,7 @@ module nsn_acc_ctl
   logic run_busy;
   logic foreign_run;
   logic tap_run;
+  logic tap_owned;
   logic start_req;
   logic abort_req;
   logic enter_req;
@@ -77,6 +79,9 @@ module nsn_acc_ctl
   // A readout or a load outside a run keeps the source of the run before it,
   // so the TAP owns only a run or load command it started.
   assign tap_run = i_run_busy && (i_source == SRC_TAP);
+
+  // A start of the TAP kept by the key-on manager counts as its run
+  assign tap_owned = tap_run || i_tap_kept;
 
   // An in-system run is any run the TAP did not start
   assign foreign_run = (i_in_system && (i_source != SRC_TAP)) || reg_start_r || i_mb_load_apb || i_if_on;
@@ -102,7 +107,7 @@ module nsn_acc_ctl
   assign o_apb_wr_ok = apb_wr_ok;
   assign o_tap_locked = tap_locked;
   assign o_run_busy = run_busy;
-  assign o_tap_run = tap_run;
+  assign o_tap_run = tap_owned;
   assign o_session = session_r;
   assign o_session_tap = session_tap_r;
 
@@ -189,11 +194,11 @@ module nsn_acc_ctl
     end
   end
 
-  // The TAP aborts only a run it started, and never an in-field session.
-  // Its reset is a level, held until the run has ended.
+  // The TAP aborts only a run or kept start of its own, and never an
+  // in-field session. Its reset is a level, held until the run has ended.
   assign o_tap_start   = tap_start_r || (if_refused_tap_r && i_if_on);
   assign o_tap_cfg_src = tap_cfg_src_r;
-  assign o_tap_abort   = tap_run && !i_if_on && (tap_abort_r || i_tap_rst);
+  assign o_tap_abort   = tap_owned && !i_if_on && (tap_abort_r || i_tap_rst);
 
   // ==========================================================================
   // Compression session

@@ -114,6 +114,7 @@ module nsn_kon
     output logic o_read_start,
     input logic i_chain_busy,
     output logic o_run_busy,  // a run or load command, for the pin and the TAP
+    output logic o_tap_kept,  // level, a start of the TAP is kept
     output logic o_cmd_dropped,  // pulse, repair command not carried out
     // AW channel
     input logic [AXI_ID_W-1:0] i_part_awid,
@@ -1117,6 +1118,7 @@ module nsn_kon
   // enable, start or command in the cycle that a start event is kept.
   assign o_busy          = busy_r || load_due || (state_r == KON_LOAD) || chain_hold;
   assign o_run_busy      = busy_r;
+  assign o_tap_kept      = pend_r && (pend_src_r == SRC_TAP);
   assign o_reason        = reason_r;
   assign o_state         = state_r;
   assign o_source        = source_r;

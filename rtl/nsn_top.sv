@@ -399,6 +399,7 @@ module nsn_top
   logic                         rep_read_cmd;
   logic                         cmd_dropped;
   logic                         run_busy;
+  logic                         tap_kept;
   logic                         win_we;
   logic       [  MEM_IDX_W:0]   win_word;
   logic       [ APB_DATA_W-1:0] win_wdata;
@@ -496,6 +497,7 @@ module nsn_top
       .o_irq           (o_irq),
       .i_busy          (busy),
       .i_run_busy      (run_busy),
+      .i_tap_kept      (tap_kept),
       .i_done          (o_done),
       .i_pass          (o_pass_rail),
       .i_reason        (reason),
@@ -604,6 +606,7 @@ module nsn_top
       .o_fail_rail     (o_fail_rail),
       .o_busy          (busy),
       .o_run_busy      (run_busy),
+      .o_tap_kept      (tap_kept),
       .o_reason        (reason),
       .o_state         (kon_state),
       .o_source        (source),

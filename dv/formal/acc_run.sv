@@ -22,6 +22,7 @@ module acc_run
     // status of the key-on manager
     input logic                  busy,
     input logic                  run_busy,
+    input logic                  tap_kept,
     input logic                  done,
     input logic                  pass,
     input start_src_e            source,
@@ -86,6 +87,7 @@ module acc_run
       .o_irq           (),
       .i_busy          (busy),
       .i_run_busy      (run_busy),
+      .i_tap_kept      (tap_kept),
       .i_cmd_dropped   (cmd_dropped),
       .i_done          (done),
       .i_pass          (pass),
@@ -152,8 +154,9 @@ module acc_run
   // ==========================================================================
   // Environment
   // ==========================================================================
-  // A run is shown on i_run_busy only while i_busy is high, as the key-on
-  // manager does. The session flags are read from the bank by name.
+  // A run is shown on i_run_busy only while i_busy is high, and a kept TAP
+  // start only after a cycle of i_busy, as the key-on manager does. The
+  // session flags are read from the bank by name.
   logic session_tap;
 
   assign session_tap = u_acc.u_ctl.session_tap_r;
@@ -188,6 +191,8 @@ module acc_run
   logic              tap_read_q;
   logic              tap_ate_q;
   logic              run_busy_q;
+  logic              busy_q;
+  logic              tap_kept_q;
   start_src_e        source_q;
   logic              session_tap_q;
 
@@ -210,14 +215,21 @@ module acc_run
     tap_read_q    <= tap_take && (op.kind == OP_REG) && !op.write && (op.addr == WORD_MB_STATUS);
     tap_ate_q     <= tap_take && (op.kind == OP_ATE);
     run_busy_q    <= run_busy;
+    busy_q        <= busy;
+    tap_kept_q    <= tap_kept;
     source_q      <= source;
     session_tap_q <= session_tap;
+  end
+
+  // kept TAP start after a cycle of busy
+  always_comb begin
+    assume (init_r || !tap_kept || (rst_n_q && busy_q));
   end
 
   // ==========================================================================
   // Properties
   // ==========================================================================
-  localparam int unsigned CHECKS = 7;
+  localparam int unsigned CHECKS = 8;
 
   logic [CHECKS-1:0] check;
   logic              apb_load;
@@ -227,11 +239,11 @@ module acc_run
 
   always_comb begin
     // A TAP abort reaches the key-on manager only in a run or load command
-    // of the TAP.
-    check[0] = !tap_abort || (run_busy && source == SRC_TAP);
-    // ATE_CTRL reads TAP_RUN from the same run.
+    // of the TAP or with a kept TAP start.
+    check[0] = !tap_abort || (run_busy && source == SRC_TAP) || tap_kept;
+    // ATE_CTRL reads TAP_RUN from the same run or kept start.
     check[1] = !(rst_n_q && tap_ate_q && rsp_vld && !rsp.lockout)
-               || (rsp.data[ATE_ST_TAP_RUN] == (run_busy_q && source_q == SRC_TAP));
+               || (rsp.data[ATE_ST_TAP_RUN] == ((run_busy_q && source_q == SRC_TAP) || tap_kept_q));
     // An APB load command is refused in a session of the TAP and goes no
     // further.
     check[2] = !(apb_load && pready && session_tap) || pslverr;
@@ -242,6 +254,8 @@ module acc_run
                || (prdata[CMD_DROPPED] == dropped_r);
     check[6] = !(rst_n_q && tap_read_q && rsp_vld && !rsp.lockout && !rsp.error)
                || (rsp.data[CMD_DROPPED] == dropped_r);
+    // The TAP reset cancels a kept TAP start outside in-field testing.
+    check[7] = !(tap_kept && tap_rst && !if_active && !u_acc.if_enable_r) || tap_abort;
   end
 
   always_comb begin
@@ -259,6 +273,7 @@ module acc_run
       a_dropped_flag :     assert (check[4]);
       a_dropped_read :     assert (check[5]);
       a_dropped_tap_read : assert (check[6]);
+      a_tap_rst_kept :     assert (check[7]);
     end
   end
 

@@ -104,6 +104,7 @@ module kon_bound
   logic       if_active;
   logic       run_start;
   logic       busy;
+  logic       tap_kept;
   logic       done;
   logic [3:0] state;
   logic       pwr_req;
@@ -217,6 +218,7 @@ module kon_bound
       .o_read_start      (read_start),
       .i_chain_busy      (chain_busy),
       .o_run_busy        (run_busy_out),
+      .o_tap_kept        (tap_kept),
       .o_cmd_dropped     (cmd_dropped),
       .i_part_awid     (1'b0),
       .i_part_awaddr   (4'd0),
@@ -651,6 +653,9 @@ module kon_bound
   logic request_q;
   logic kept_r;
   logic kept;
+  logic tap_cand_q;
+  logic kept_tap_r;
+  logic kept_tap;
   logic cmd_run;
   logic if_block;
 
@@ -659,6 +664,7 @@ module kon_bound
   assign if_block  = if_cfg.enable || if_active;
   assign cmd_run   = run_start && !fetch_start && !reg_run;
   assign kept      = rst_n_q && !abort_q && !run_start && (kept_r || keep_cand_q);
+  assign kept_tap  = kept && (kept_r ? kept_tap_r : tap_cand_q);
 
   always @(posedge clk) begin
     load_cmd_q  <= rep_load_cmd;
@@ -669,6 +675,8 @@ module kon_bound
     abort_q     <= abort_evt;
     request_q   <= reg_start || start_evt || rep_load_cmd || kept;
     kept_r      <= kept;
+    tap_cand_q  <= tap_start && !u_kon.sm_start_rise;
+    kept_tap_r  <= kept_tap;
   end
 
   // ==========================================================================
@@ -732,7 +740,7 @@ module kon_bound
   // the base case within a few steps, even where the broken state lies
   // thousands of cycles after reset.
   localparam int unsigned CHECKS = 56;
-  localparam int unsigned KEEP_CHECKS = 4;
+  localparam int unsigned KEEP_CHECKS = 5;
 
   logic [CHECKS-1:0] check;
   logic [KEEP_CHECKS-1:0] keep_check;
@@ -870,6 +878,9 @@ module kon_bound
     keep_check[2] = !run_start || !(rst_n_q && abort_q);
     // A kept start never meets a session, nor an enable older than itself.
     keep_check[3] = !kept || (!if_active && !(if_cfg.enable && (if_enable_q || !RACE)));
+    // A kept start of the TAP is shown to the register bank, and only after
+    // a cycle of busy, in which the bank refused every other start.
+    keep_check[4] = (tap_kept == kept_tap) && (!tap_kept || (rst_n_q && busy_q));
   end
 
   // The reach run starts from reset instead and covers the slice paths.
@@ -953,6 +964,7 @@ module kon_bound
       a_run_requested :        assert (keep_check[1]);
       a_abort_wins :           assert (keep_check[2]);
       a_kept_apart :           assert (keep_check[3]);
+      a_kept_tap :             assert (keep_check[4]);
     end
   end
 

@@ -143,6 +143,7 @@ module tb_nsn_acc;
       .o_irq           (irq),
       .i_busy          (busy),
       .i_run_busy      (run_busy),
+      .i_tap_kept      (1'b0),
       .i_done          (done),
       .i_pass          (pass),
       .i_reason        (reason),

@@ -52,6 +52,7 @@ module tb_nsn_kon_mb;
   logic                      tap_start;
   logic                      tap_cfg_src;
   logic                      tap_abort;
+  logic                      tap_kept;
   logic                      fetch_start;
   logic                      reg_run;
   logic                      run_active;
@@ -272,6 +273,7 @@ module tb_nsn_kon_mb;
       .i_rep_rst_n       (rep_rst_n),
       .o_read_start      (read_start),
       .o_cmd_dropped     (cmd_dropped),
+      .o_tap_kept        (tap_kept),
       .i_chain_busy      (chain_busy),
       .i_part_awid       ('0),
       .i_part_awaddr     ('0),
@@ -1003,6 +1005,18 @@ module tb_nsn_kon_mb;
     end
     if (state != 4'(st)) begin
       fail($sformatf("state %0d not reached, at %0d", st, state));
+    end
+  endtask
+
+  task automatic wait_idle(int unsigned limit = RUN_LIMIT);
+    int unsigned k;
+    k = 0;
+    while (busy && k < limit) begin
+      step();
+      k++;
+    end
+    if (busy) begin
+      fail("busy never fell");
     end
   endtask
 
@@ -2096,6 +2110,59 @@ module tb_nsn_kon_mb;
     expect_count("run starts", n_run_start, 1);
     if (source != SRC_SM) begin
       fail("kept start has the wrong source");
+    end
+
+    // Only a kept start of the TAP is shown to the register bank, which
+    // passes a TAP abort for it.
+    begin_case("readout, pin start kept, not shown as the TAP's");
+    read_len = 150;
+    pulse_read_cmd();
+    step(10);
+    sm_start_edge();
+    step(2);
+    if (tap_kept) begin
+      fail("kept pin start shown as a kept TAP start");
+    end
+    wait_done();
+    expect_count("run starts", n_run_start, 1);
+
+    begin_case("readout, TAP start kept and shown, TAP abort cancels it");
+    read_len = 150;
+    pulse_read_cmd();
+    step(10);
+    expect_count("readouts", n_read, 1);
+    pulse_tap_start(1'b0);
+    step(2);
+    if (!tap_kept) begin
+      fail("kept TAP start not shown");
+    end
+    tap_abort <= 1'b1;
+    step();
+    tap_abort <= 1'b0;
+    step();
+    if (tap_kept) begin
+      fail("kept TAP start still shown after a TAP abort");
+    end
+    wait_idle();
+    step(20);
+    expect_count("run starts", n_run_start, 0);
+    if (busy || tap_kept) begin
+      fail("readout not ended, or a start kept after it");
+    end
+
+    begin_case("readout, TAP start kept until the chain is free");
+    read_len = 150;
+    pulse_read_cmd();
+    step(10);
+    pulse_tap_start(1'b0);
+    step(2);
+    if (!tap_kept) begin
+      fail("kept TAP start not shown");
+    end
+    wait_done();
+    expect_count("run starts", n_run_start, 1);
+    if (source != SRC_TAP || tap_kept) begin
+      fail("kept TAP start ran with the wrong source, or is still shown");
     end
 
     // ------------------------------------------------------------------------

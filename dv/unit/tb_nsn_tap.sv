@@ -96,6 +96,8 @@ module tb_nsn_tap;
   rep_rec_t   [  MAX_MEMS-1:0] win;
   logic                        chain_busy;
   logic                        chain_hold;  // readout or load outside a run
+  logic                        tap_kept;
+  logic                        load_run;  // load outside a run, fallen due
 
   nsn_acc #(
       .IDCODE  (IDCODE),
@@ -134,8 +136,9 @@ module tb_nsn_tap;
       .o_tap_cfg_src   (tap_cfg_src),
       .o_tap_abort     (tap_abort),
       .o_irq           (irq),
-      .i_busy          (busy || chain_hold),
+      .i_busy          (busy || chain_hold || load_run),
       .i_run_busy      (busy),
+      .i_tap_kept      (tap_kept),
       .i_done          (done),
       .i_pass          (pass),
       .i_reason        (RSN_NONE),
@@ -218,8 +221,11 @@ module tb_nsn_tap;
   // ==========================================================================
   // A run starts on a start pulse while idle, unless an abort comes with it
   // or an in-field session is active, and ends with pass after RUN_CYCLES or
-  // with fail on an abort.
+  // with fail on an abort. With load_due set, a TAP start meets a repair
+  // load falling due and is kept, and it runs once load_due is cleared. An
+  // abort cancels a kept start.
   logic        sm_start;
+  logic        load_due;
   int unsigned run_left;
   int unsigned tap_starts;
   int unsigned tap_aborts;
@@ -235,7 +241,15 @@ module tb_nsn_tap;
       source    <= SRC_PWR_GOOD;
       run_left  <= 0;
     end else if (!busy) begin
-      if ((reg_start || sm_start || tap_start) && !reg_abort && !tap_abort && !if_active) begin
+      if (tap_kept && !load_run && !chain_hold && !reg_abort && !tap_abort && !if_active) begin
+        busy      <= 1'b1;
+        in_system <= 1'b1;
+        done      <= 1'b0;
+        pass      <= 1'b0;
+        source    <= SRC_TAP;
+        run_left  <= RUN_CYCLES;
+      end else if ((reg_start || sm_start || (tap_start && !load_due)) && !reg_abort && !tap_abort
+                   && !if_active) begin
         busy      <= 1'b1;
         in_system <= 1'b1;
         done      <= 1'b0;
@@ -250,6 +264,26 @@ module tb_nsn_tap;
       pass      <= !(reg_abort || tap_abort);
     end else begin
       run_left <= run_left - 1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_run <= 1'b0;
+      tap_kept <= 1'b0;
+    end else begin
+      if (tap_start && load_due && !busy) begin
+        load_run <= 1'b1;
+      end else if (!load_due) begin
+        load_run <= 1'b0;
+      end
+      if (reg_abort || tap_abort || if_active) begin
+        tap_kept <= 1'b0;
+      end else if (tap_start && load_due && !busy) begin
+        tap_kept <= 1'b1;
+      end else if (!busy && !load_run && !chain_hold) begin
+        tap_kept <= 1'b0;
+      end
     end
   end
 
@@ -596,6 +630,26 @@ module tb_nsn_tap;
     repeat (count) @(posedge clk);
   endtask
 
+  // An ATE_CTRL start that the key-on manager keeps, because a repair load
+  // falls due as the start arrives
+  task automatic keep_tap_start();
+    logic [7:0] status;
+    wait_run_end();
+    @(negedge clk);
+    load_due = 1'b1;
+    set_ir(IR_ATE_CTRL);
+    jtag_idle(2);
+    ate_command(ATE_START, status);
+    check(status[ATE_DONE] && !status[ATE_ERROR], "ATE start to be kept refused");
+    check(tap_kept && load_run && !busy, "ATE start not kept");
+  endtask
+
+  task automatic release_chain();
+    @(negedge clk);
+    load_due = 1'b0;
+    wait_clk(4);
+  endtask
+
   task automatic wait_run_end();
     int unsigned waits;
     waits = 0;
@@ -640,6 +694,7 @@ module tb_nsn_tap;
     if_active  = 1'b0;
     chain_busy = 1'b0;
     chain_hold = 1'b0;
+    load_due   = 1'b0;
     win        = '0;
     sig        = {$urandom, $urandom};
     // A real falling edge, so that a two-state start also sees TRST*
@@ -1216,6 +1271,51 @@ module tb_nsn_tap;
     jtag_idle(1);
     @(negedge clk);
     chain_hold = 1'b0;
+
+    // ------------------------------------------------------------------------
+    // A TAP start kept by the key-on manager is the TAP's own
+    // ------------------------------------------------------------------------
+    mark  = tap_aborts;
+    mark2 = tap_starts;
+    keep_tap_start();
+    ate_poll(status);
+    check(status[ATE_BUSY] && status[ATE_TAP_RUN], "TAP_RUN clear with a kept TAP start");
+    ate_command(ATE_ABORT, status);
+    check(status[ATE_DONE] && !status[ATE_ERROR] && !status[ATE_LOCKOUT],
+          "ATE abort of a kept TAP start refused");
+    check(tap_aborts == mark + 1 && !tap_kept, "ATE abort did not cancel a kept TAP start");
+    release_chain();
+    check(!busy, "cancelled TAP start ran");
+
+    mark = tap_aborts;
+    keep_tap_start();
+    #40ns;
+    trst_n = 1'b0;
+    wait_clk(10);
+    check(tap_aborts == mark + 1 && !tap_kept, "TRST* did not cancel a kept TAP start");
+    trst_n = 1'b1;
+    wait_clk(10);
+    check(!tap_abort, "TAP abort held after TRST* with no start kept");
+    release_chain();
+    check(!busy, "TAP start cancelled by TRST* ran");
+    jtag_idle(1);
+
+    mark = tap_aborts;
+    keep_tap_start();
+    set_ir(IR_BYPASS);
+    jtag_reset_tms();
+    wait_clk(20);
+    check(tap_aborts == mark + 1 && !tap_kept, "Test-Logic-Reset did not cancel a kept TAP start");
+    jtag_idle(1);
+    release_chain();
+    check(!busy, "TAP start cancelled by Test-Logic-Reset ran");
+
+    mark = tap_aborts;
+    keep_tap_start();
+    release_chain();
+    check(busy && source == SRC_TAP && tap_aborts == mark, "kept TAP start did not run");
+    wait_run_end();
+    check(tap_starts == mark2 + 4, "TAP starts not seen by the key-on manager");
 
     // ------------------------------------------------------------------------
     // Load commands and compression sessions
