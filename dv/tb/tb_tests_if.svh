@@ -2465,38 +2465,40 @@ endtask
 // ============================================================================
 // Dispatch
 // ============================================================================
+// Each test is forked on its own, so that Verilator builds it as a function
+// of its own instead of inlining every test of the group into one coroutine.
 task automatic run_tests_if(input string name, output bit handled);
   handled = 1'b1;
   unique case (name)
-    "if_slices_n2", "if_slices_n4", "if_slices_n8": test_ift_slices();
-    "if_token_limit":   test_ift_token_limit();
-    "if_drain_limit":   test_ift_drain_limit();
-    "if_miss_limit":    test_ift_miss_limit();
-    "if_abort_drain":   test_ift_drain_end(1'b0);
-    "if_wdog_drain":    test_ift_drain_end(1'b1);
-    "if_abort_save":    test_ift_abort_save();
-    "if_wdog_save":     test_ift_wdog_save(1'b0);
-    "if_wdog_in_save":  test_ift_wdog_save(1'b1);
-    "if_crc":           test_ift_crc();
-    "if_rst_slice":     test_ift_rst_slice();
-    "if_rst_between":   test_ift_rst_between();
-    "if_axi_rst_drain": test_ift_axi_rst_drain();
-    "if_axi_rst_ack":   test_ift_axi_rst_ack();
-    "if_start_refused": test_ift_start_refused();
-    "if_cfg_refused":   test_ift_cfg_refused();
-    "if_disable":       test_ift_disable();
-    "if_trst":          test_ift_trst();
-    "if_stuck":         test_ift_stuck();
-    "if_abort_edges":   test_ift_abort_edges();
-    "if_hold_busy":     test_ift_hold_busy();
-    "if_abort_phases":  test_ift_abort_phases();
-    "if_abort_result":  test_ift_abort_result();
-    "if_abort_resume":  test_ift_abort_resume();
-    "if_ded_ahead":     test_ift_ded_ahead();
-    "if_ded_between":   test_ift_ded_between();
-    "if_axi_rst_decide": test_ift_axi_rst_decide();
+    "if_slices_n2", "if_slices_n4", "if_slices_n8": fork test_ift_slices(); join
+    "if_token_limit":   fork test_ift_token_limit(); join
+    "if_drain_limit":   fork test_ift_drain_limit(); join
+    "if_miss_limit":    fork test_ift_miss_limit(); join
+    "if_abort_drain":   fork test_ift_drain_end(1'b0); join
+    "if_wdog_drain":    fork test_ift_drain_end(1'b1); join
+    "if_abort_save":    fork test_ift_abort_save(); join
+    "if_wdog_save":     fork test_ift_wdog_save(1'b0); join
+    "if_wdog_in_save":  fork test_ift_wdog_save(1'b1); join
+    "if_crc":           fork test_ift_crc(); join
+    "if_rst_slice":     fork test_ift_rst_slice(); join
+    "if_rst_between":   fork test_ift_rst_between(); join
+    "if_axi_rst_drain": fork test_ift_axi_rst_drain(); join
+    "if_axi_rst_ack":   fork test_ift_axi_rst_ack(); join
+    "if_start_refused": fork test_ift_start_refused(); join
+    "if_cfg_refused":   fork test_ift_cfg_refused(); join
+    "if_disable":       fork test_ift_disable(); join
+    "if_trst":          fork test_ift_trst(); join
+    "if_stuck":         fork test_ift_stuck(); join
+    "if_abort_edges":   fork test_ift_abort_edges(); join
+    "if_hold_busy":     fork test_ift_hold_busy(); join
+    "if_abort_phases":  fork test_ift_abort_phases(); join
+    "if_abort_result":  fork test_ift_abort_result(); join
+    "if_abort_resume":  fork test_ift_abort_resume(); join
+    "if_ded_ahead":     fork test_ift_ded_ahead(); join
+    "if_ded_between":   fork test_ift_ded_between(); join
+    "if_axi_rst_decide": fork test_ift_axi_rst_decide(); join
     "if_ckpt_fail", "if_final_fail", "if_ded_golden", "if_ded_mask", "if_ded_desc":
-    test_ift_fault();
+    fork test_ift_fault(); join
     default:            handled = 1'b0;
   endcase
 endtask

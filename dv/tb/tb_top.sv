@@ -1689,7 +1689,7 @@ module tb_top;
       "reset_midshift":                                  test_reset_midshift();
       "rails":                                           test_rails();
       "runtime":                                         test_runtime();
-      "if_session":                                      test_if_session();
+      "if_session":                                      fork test_if_session(); join
       // Each group is called in a fork of its own, which Verilator builds
       // as a C++ function of its own. It inlines every task into the
       // calling process, and the compiler takes several times longer on
