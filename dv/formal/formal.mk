@@ -68,6 +68,12 @@ $(FORMAL_PROOF_RUNS): formal-proof-%: formal-results-clear
 	@$(FORMAL_DIR)/run_proof.sh $* $(FORMAL_OUT) \
 	  $(if $(filter $*,$(FORMAL_KNOWN_FAIL)),fail,pass) || true
 
+# The first seed of a testbench compiles it, and the others wait for that
+# run, because they take its compile from the simulator's cache.
+FORMAL_SEED_FIRST := $(firstword $(FORMAL_SEEDS))
+$(foreach t,$(FORMAL_SVA_TBS),$(eval $(addprefix formal-sva-$(t)-,$(filter-out \
+  $(FORMAL_SEED_FIRST),$(FORMAL_SEEDS))): formal-sva-$(t)-$(FORMAL_SEED_FIRST)))
+
 $(FORMAL_SVA_RUNS): formal-sva-%: formal-results-clear
 	@$(FORMAL_DIR)/run_sva.sh $(firstword $(subst -, ,$*)) $(lastword $(subst -, ,$*)) \
 	  $(FORMAL_OUT) $(FORMAL_SIM_RUN) || true
