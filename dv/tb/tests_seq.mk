@@ -74,16 +74,31 @@ tb-run tb-cov: $(if $(filter seq_tp_schedule,$(TEST)),$(TB_OUT)/seq_tp_ordered/p
 # Toggle figures
 # ============================================================================
 # Runs the three budgets and prints the measured rate and group maximum of
-# each. Fails when a run fails or a figure is missing.
+# each. Fails when a run fails or a figure is missing. The test step has
+# run the same three tests in Verilator, so a passed run of it is taken
+# under the rule of tb-cov, and a test runs here only when its run is gone
+# or older than the image or its case.
 SEQ_TOGGLE_TESTS := seq_toggle_50 seq_toggle_25 seq_toggle_12
 
-.PHONY: toggle
+.PHONY: toggle toggle-run
 
 toggle:
 	@status=0; for t in $(SEQ_TOGGLE_TESTS); do \
-	  $(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk tb-run TEST=$$t > /dev/null 2>&1 || status=1; \
-	  log=$(TB_OUT)/run/$(TB_SIM)/$$t/sim.log; \
+	  $(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk toggle-run TEST=$$t > /dev/null 2>&1 || status=1; \
+	  log=$(TB_OUT)/run/verilator/$$t/sim.log; \
 	  line=$$(grep -h '^RESULT: toggle budget' $$log 2>/dev/null | sed -e 's/^RESULT: //'); \
 	  if [ -n "$$line" ]; then echo "$$line"; else echo "$$t: no toggle figure, log $$log"; status=1; fi; \
 	  grep -qx "PASS $$t" $$log 2>/dev/null || { echo "$$t: FAIL, log $$log"; status=1; }; \
 	done; exit $$status
+
+toggle-run: override TB_SIM := verilator
+toggle-run: override TB_RAND := 0
+toggle-run: $(call tb_case_files,$(TEST)) $(TB_VL_BIN)
+	@log=$(TB_RUN_DIR)/sim.log; current=0; \
+	if [ -f $$log ] && [ "$$(cat $(TB_RUN_DIR)/passed 2> /dev/null)" = '$(TB_VL_RUN)' ]; then \
+	  current=1; for f in $(TB_VL_BIN) $(call tb_case_files,$(TEST)); do \
+	    [ $$log -nt $$f ] || current=0; done; \
+	fi; \
+	if [ $$current -eq 1 ]; then echo "PASS $(TEST): passed run in $(TB_RUN_DIR)"; \
+	else $(MAKE) --no-print-directory -f $(TB_DIR)/tb.mk tb-run TEST=$(TEST) TB_SIM=verilator \
+	  TB_RAND=0 || exit 1; fi
