@@ -126,11 +126,10 @@ regs-check:
 	@$(BUILD)/unit/test_regs_header doc/interface.rst --emit-sv $(BUILD)/unit/nsn_regs.svh.$$$$ && \
 	  mv -f $(BUILD)/unit/nsn_regs.svh.$$$$ $(BUILD)/unit/nsn_regs.svh
 
-# The requirement's key-on run, start to verdict, and the MBIST phase, on
-# the test step's Verilator image. Their figures are cycle counts and
-# verdicts, which the four-state simulator gives alike (RUNTIME_SIM=team)
-# at about six times the processor time.
-RUNTIME_SIM ?= verilator
+# The requirement's key-on run, start to verdict, in the four-state
+# simulator. Its figure is a cycle count, and RUNTIME_SIM=verilator runs it
+# on the Verilator image, which took longer in a trial on a loaded machine.
+RUNTIME_SIM ?= team
 
 runtime:
 	$(MAKE) --no-print-directory tb-long TB_SIM=$(RUNTIME_SIM)
