@@ -5,4 +5,4 @@
 # The assertion testbenches run in a folder of their own, so each keeps its
 # compile in its own cache and the later seeds reuse it.
 FORMAL_SIM      ?= poppy
-FORMAL_SIM_RUN  ?= $(FORMAL_SIM) sim --timescale 1ns/1ps --cache sim_cache
+FORMAL_SIM_RUN  ?= $(FORMAL_SIM) sim --timescale 1ns/1ps --threads 1 --cache sim_cache

@@ -18,7 +18,7 @@ NETSIM_PKGS     = $(ROOT)/rtl/nsn_pkg.sv
 
 # The kit's cell models take their delayed inputs from the timing checks,
 # which -nospecify ties straight to the pins. Every flop starts at x.
-NETSIM_RUN      = poppy sim --timescale 1ps/1ps -nospecify --build-threads $(TB_JOBS) --seed $(TB_SEED)
+NETSIM_RUN      = poppy sim --timescale 1ps/1ps --threads 1 -nospecify --build-threads $(TB_JOBS) --seed $(TB_SEED)
 
 .PHONY: netlist-sim netlist-keyon netlist-infield netlist-mbist netlist-reset
 

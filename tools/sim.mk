@@ -4,7 +4,9 @@
 
 TEAM_SIM        ?= poppy
 TEAM_SIM_CACHE  ?= $(TB_OUT)/poppy_cache
-TEAM_SIM_FLAGS  ?= --top tb_top --timescale 1ps/1ps --cache $(TEAM_SIM_CACHE) \
+# One simulation thread a run. The runs share the machine's cores, and
+# with more threads a short run took about four times the processor time.
+TEAM_SIM_FLAGS  ?= --top tb_top --timescale 1ps/1ps --threads 1 --cache $(TEAM_SIM_CACHE) \
                    --build-threads $(TB_JOBS)
 
 # Compiles once into the cache and runs one test

@@ -10,7 +10,7 @@ include $(ROOT)/tools/netlist_sim.mk
 -include $(ROOT)/tools/formal.mk
 
 # Unit testbenches in the four-state simulator
-UNIT_SIM      ?= poppy sim --timescale 1ns/1ps
+UNIT_SIM      ?= poppy sim --timescale 1ns/1ps --threads 1
 
 # Design check of one build (--top and its file list are added): latches,
 # loops, undriven and multiply driven nets refused, the clock-gate wrapper
