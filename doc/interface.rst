@@ -1227,21 +1227,27 @@ it. The in-field flag that holds it off is cleared by i_rst_n, so a reset
 of the block still resets the partition as section 4 states.
 
 The partition must never run on cleared repair registers. A slice in which
-the repair-loaded flag (MB_STATUS.LOADED) falls at any point from the fence
-close request to the decision of step 7 therefore fails with reason
-REP_LOAD, and so does a slice that an abort or the slice watchdog has
-skipped after its clocks stopped. Such a slice is completed, so
-o_if_toggle changes and IF_SLICES counts it. Step 8 asserts the partition
-reset before the clocks resume. Once the clocks run, the slice ends and
-releases the token with the fence still closed, so the rule of section 4
-keeps the partition in reset. The key-on manager then loads the repair
+the repair-loaded flag (MB_STATUS.LOADED) falls in any cycle from the fence
+close request up to and including the second cycle after the decision of
+step 7 therefore fails with reason REP_LOAD, and so does a slice that an
+abort or the slice watchdog has skipped after its clocks stopped. Such a
+slice is completed, so o_if_toggle changes and IF_SLICES counts it. The
+clock stop of a passing slice is released at the end of the decision
+cycle, and the first functional clock edge ends the second cycle after it,
+because the clock enable of each domain is registered ahead of its clock
+gate. LOADED falls one i_clk edge after the synchronized repair reset, so
+the slice also takes a repair reset in the decision cycle or in the cycle
+after it as a fall. In every case the partition reset is asserted before
+the first functional clock edge and the fence stays closed. Once the
+clocks run, the slice ends and releases the token with the fence still
+closed, so the rule of section 4 keeps the partition in reset. The key-on manager then loads the repair
 records from OTP, holds the partition reset for part_rst_cycles and opens
 the fence, with the key-on rails at fail and reason REP_LOAD (section
 15.10). A fall while a failing slice holds the partition reset ends the
 slice in the same way. A fall in the token wait, or in a drain that
 reaches its limit, ends the session before the clocks stop, and a fall
-after the decision of a passing slice finds the partition running. These
-cases are handled as a fall outside a slice.
+in the third cycle after the decision of a passing slice or later finds
+the partition running. These cases are handled as a fall outside a slice.
 
 The token covers shift power only, so step 8 releases it at the same
 i_clk edge whether or not the fence can open. A fence held in reset by
@@ -1355,9 +1361,10 @@ Double-bit error in the descriptor session ends with in-field fail DESC_DED
                                    before any slice
 CRC mismatch on restore            partition reset, in-field fail CRC
 Repair-loaded flag falls from the  partition reset before the clocks
-fence close request to the         resume, repair loaded before the reset
-decision, or in the partition      is released, in-field fail REP_LOAD
-reset of a failing slice           (section 14.2)
+fence close request to the second  resume, repair loaded before the reset
+cycle after the decision, or in    is released, in-field fail REP_LOAD
+the partition reset of a failing   (section 14.2)
+slice
 i_rst_n during a slice             saved state lost; the partition is held
                                    in reset and released as section 4 states
 i_rst_n between slices             session ends, partition undisturbed

@@ -915,6 +915,7 @@ module nsn_kon
       .i_kon_quiet       (((state_r == KON_IDLE) || (state_r == KON_DONE)) && !fence_ack
                           && !need_load),
       .i_rep_lost        (need_load),
+      .i_rep_rst_n       (i_rep_rst_n),
       .o_rep_reload      (if_rep_reload),
       .i_start_req       (start_req),
       .i_abort           (if_abort),

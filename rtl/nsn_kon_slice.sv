@@ -27,6 +27,7 @@ module nsn_kon_slice
     input logic i_start_req,  // start event of any source
     input logic i_abort,  // pulse, safety manager or APB abort
     input logic i_rep_lost,  // repair flag clear, the session ends with fail
+    input logic i_rep_rst_n,  // synchronized repair reset
     output logic o_rep_reload,  // pulse, slice ended in reset for a repair load
     output logic o_soft_restart,  // the next cycle starts the slice's patterns
     // nsn_gld
@@ -159,6 +160,8 @@ module nsn_kon_slice
   logic                     reload_now;
   logic                     reload_r;
   logic                     decide_write;
+  logic                     rep_gone;
+  logic                     resume_lost;
 
   logic                     pwr_req_r;
   logic                     pwr_req_nxt;
@@ -227,15 +230,22 @@ module nsn_kon_slice
   // ==========================================================================
   // Slice decision
   // ==========================================================================
+  // The repair flag falls one edge after the repair reset, and the clocks
+  // resume two edges after the clock stop falls. Taking the reset as well as
+  // the flag, up to the first cycle after the decision, therefore catches
+  // every fall before the first partition clock edge.
+  assign rep_gone    = i_rep_lost || !i_rep_rst_n;
+  assign resume_lost = (state_r == IF_RESUME) && stop_q_r && rep_gone;
+
   // Pass and fail come from opposite forms of the same conditions, as on the
   // key-on rails.
-  assign slice_pass = !i_rep_lost && !cut_r && !i_stream_ded && !i_ckpt_fail && !final_bad_r
+  assign slice_pass = !rep_gone && !cut_r && !i_stream_ded && !i_ckpt_fail && !final_bad_r
                       && (!final_r || final_good_r) && i_crc_equal;
-  assign slice_fail = i_rep_lost || cut_r || i_stream_ded || i_ckpt_fail || final_bad_r
+  assign slice_fail = rep_gone || cut_r || i_stream_ded || i_ckpt_fail || final_bad_r
                       || (final_r && !final_good_r) || !i_crc_equal;
 
   always_comb begin
-    if (i_rep_lost) begin
+    if (rep_gone) begin
       slice_reason = RSN_REP_LOAD;
     end else if (cut_r) begin
       slice_reason = RSN_SLICE_WDOG;
@@ -399,7 +409,7 @@ module nsn_kon_slice
       // A lost repair fails even a skipped slice, because the partition
       // must not run on cleared repair registers.
       IF_DECIDE: begin
-        if (!i_rep_lost && ((skip_r != FIN_DONE) || slice_pass)) begin
+        if (!rep_gone && ((skip_r != FIN_DONE) || slice_pass)) begin
           state_nxt = IF_RESUME;
         end else begin
           state_nxt     = IF_PRST;
@@ -409,12 +419,24 @@ module nsn_kon_slice
         end
       end
 
-      // A fence still in reset ignores the open, so it is repeated.
+      // A repair lost in the first cycle after the decision fails the slice
+      // with the fence still closed, and the reset reaches the partition
+      // before its first clock edge. The hold is one cycle shorter, so the
+      // slice ends when one failing at the decision would, and the
+      // partition, whose clocks already run, sees no fewer reset edges. A fence still in reset
+      // ignores the open, so it is repeated.
       IF_RESUME: begin
-        o_fence_open = 1'b1;
-        if (i_axi_rst_n) begin
-          finish      = 1'b1;
-          finish_kind = skip_r;
+        if (resume_lost) begin
+          state_nxt     = IF_PRST;
+          skip_nxt      = FIN_DONE;
+          wait_left_nxt = (i_cfg.part_rst_cycles == '0)
+                          ? '0 : WDOG_W'(i_cfg.part_rst_cycles) - WDOG_W'(1);
+        end else begin
+          o_fence_open = 1'b1;
+          if (i_axi_rst_n) begin
+            finish      = 1'b1;
+            finish_kind = skip_r;
+          end
         end
       end
 
@@ -563,7 +585,8 @@ module nsn_kon_slice
   // Slice flags
   // ==========================================================================
   assign start_pulse_nxt = ((state_r == IF_OFF) && (state_nxt == IF_FETCH)) || wrap_now;
-  assign decide_write    = (state_r == IF_DECIDE) && ((skip_r == FIN_DONE) || i_rep_lost);
+  assign decide_write    = ((state_r == IF_DECIDE) && ((skip_r == FIN_DONE) || rep_gone))
+                           || resume_lost;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -641,8 +664,10 @@ module nsn_kon_slice
   // The request rises only with the grant low, as for a key-on run. Shift
   // power is over once the clocks run again, so a fence held in reset is
   // waited for without the token, which falls at the edge it would fall
-  // at with the fence out of reset.
-  assign fence_wait    = (state_r == IF_RESUME) || ((state_r == IF_PRST) && wait_over);
+  // at with the fence out of reset. A repair lost after the decision finds
+  // the token already released, and it stays so in the partition reset.
+  assign fence_wait    = (state_r == IF_RESUME)
+                         || ((state_r == IF_PRST) && (wait_over || !pwr_req_r));
   assign pwr_req_nxt   = ((state_nxt == IF_TOKEN) && (pwr_req_r || !i_pwr_gnt))
                          || (in_slice_nxt && (state_nxt != IF_TOKEN) && !fence_wait);
 
@@ -667,7 +692,7 @@ module nsn_kon_slice
       clk_stop_nxt = 1'b0;
       se_off_nxt   = 1'b0;
     end
-    if ((state_r == IF_DECIDE) && (state_nxt == IF_PRST)) begin
+    if ((state_r != IF_PRST) && (state_nxt == IF_PRST)) begin
       part_rst_nxt = 1'b1;
     end
     if (state_r == IF_PRST) begin
@@ -908,7 +933,10 @@ module nsn_kon_slice
   // fence is handed over closed with the clocks running.
   a_rep_lost_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == IF_DECIDE) && i_rep_lost |=> part_rst_r && (state_r == IF_PRST));
+    ((state_r == IF_DECIDE) && rep_gone) || resume_lost |=> part_rst_r && (state_r == IF_PRST));
+
+  a_rep_lost_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) resume_lost |-> !o_fence_open);
 
   a_reload_fenced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
