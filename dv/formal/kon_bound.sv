@@ -628,6 +628,8 @@ module kon_bound
   always_comb begin
     unique case (slice_state)
       IF_DECIDE: end_at = slice_age + slice_span_t'(slice_hold_new) + slice_span_t'(1);
+      IF_RESUME: end_at = u_kon.u_slice.stop_q_r ? slice_age + slice_span_t'(slice_hold_new)
+                                                 : slice_age;
       IF_PRST:   end_at = slice_age + slice_wait;
       default:   end_at = slice_age;
     endcase
@@ -739,7 +741,7 @@ module kon_bound
   // state reachable from reset. A fault that breaks a lemma therefore fails
   // the base case within a few steps, even where the broken state lies
   // thousands of cycles after reset.
-  localparam int unsigned CHECKS = 56;
+  localparam int unsigned CHECKS = 57;
   localparam int unsigned KEEP_CHECKS = 5;
 
   logic [CHECKS-1:0] check;
@@ -867,6 +869,9 @@ module kon_bound
     check[55] = (run_busy_out == (waiting && !done)) && (!run_busy_out || busy)
                 && (!run_busy_out || !(state inside {ST_IDLE, ST_DONE, ST_RECOVER, ST_LOAD})
                     || (state == ST_LOAD && u_kon.u_rep.load_kind_r[1]));
+    // The clocks are released in the resume state, so the clock stop copy
+    // marks its first cycle only.
+    check[56] = !(slice_state == IF_RESUME) || !u_kon.u_slice.clk_stop_r;
   end
 
   always_comb begin
@@ -955,6 +960,7 @@ module kon_bound
       a_read_has_cmd :         assert (check[53]);
       a_cmd_source :           assert (check[54]);
       a_run_busy :             assert (check[55]);
+      a_resume_released :      assert (check[56]);
     end
   end
 
