@@ -855,8 +855,16 @@ module tb_nsn_kon;
     end
   end
 
-  // While watched, the partition never runs out of reset with its flag
-  // clear, and the first reset and its release are stamped.
+  // The OCC enable flop and the clock gate put the first partition clock
+  // edge two edges after the clock stop falls.
+  bit part_clk_en;
+
+  always @(posedge clk) begin
+    part_clk_en <= !clk_stop;
+  end
+
+  // While watched, the partition never takes a clock edge out of reset with
+  // its flag clear, and the first reset and its release are stamped.
   int t_rep_fall;
   int t_rst_dn;
   int t_rst_up;
@@ -868,7 +876,7 @@ module tb_nsn_kon;
   always @(negedge clk) begin
     #3;
     if (rst_n && rep_watch) begin
-      if (!loaded && part_rst_n && !clk_stop) begin
+      if (!loaded && part_rst_n && part_clk_en) begin
         fail("partition runs with its repair cleared");
       end
       if (!part_rst_n && t_rst_dn < 0) begin
@@ -1676,18 +1684,23 @@ module tb_nsn_kon;
   // before the clocks resume, and the repair loaded from OTP before the
   // reset is released, part_rst_cycles after the load. The key-on rails
   // drop to fail with REP_LOAD, as for a repair lost outside a run.
-  localparam int unsigned REP_AT_STOP = 0;
-  localparam int unsigned REP_AT_SAVE = 1;
-  localparam int unsigned REP_AT_PAT = 2;
-  localparam int unsigned REP_AT_RESTORE = 3;
-  localparam int unsigned REP_AT_DECIDE = 4;
-  localparam int unsigned REP_AT_PRST = 5;
+  localparam int unsigned REP_AT_STOP       = 0;
+  localparam int unsigned REP_AT_SAVE       = 1;
+  localparam int unsigned REP_AT_PAT        = 2;
+  localparam int unsigned REP_AT_RESTORE    = 3;
+  localparam int unsigned REP_AT_DECIDE     = 4;
+  localparam int unsigned REP_AT_PRST       = 5;
+  localparam int unsigned REP_AT_DECIDE_RST = 6;
+  localparam int unsigned REP_AT_RESUME     = 7;
+  localparam int unsigned REP_AT_RESUME_RST = 8;
 
   task automatic rep_lost_case(int unsigned at, string name);
     int unsigned k;
     int unsigned loads_before;
     bit          hit;
     bit          tm_d;
+    bit          stop_d;
+    bit          lag;
     begin_if_case({"in-field: repair lost ", name});
     if (at == REP_AT_PRST) begin
       ifm_fail_slice = 0;
@@ -1700,29 +1713,39 @@ module tb_nsn_kon;
     rep_watch = 1'b1;
 
     // the fall, at a falling edge in the chosen phase
-    hit  = 1'b0;
-    tm_d = 1'b0;
-    k    = 0;
+    hit    = 1'b0;
+    tm_d   = 1'b0;
+    stop_d = 1'b0;
+    k      = 0;
     while (!hit && k < 5_000) begin
       step();
       #4;
       unique case (at)
-        REP_AT_STOP:    hit = clk_stop && !test_mode && !seq_save_started;
-        REP_AT_SAVE:    hit = seq_save_started && (ifm_state == IFM_SAVE);
-        REP_AT_PAT:     hit = (ifm_state == IFM_PAT) && (ifm_edges == 2);
-        REP_AT_RESTORE: hit = (ifm_state == IFM_RESTORE) && (ifm_edges == 1);
-        REP_AT_DECIDE:  hit = tm_d && !test_mode && clk_stop;
-        default:        hit = !part_rst_n && !clk_stop && if_status.in_slice;
+        REP_AT_STOP:       hit = clk_stop && !test_mode && !seq_save_started;
+        REP_AT_SAVE:       hit = seq_save_started && (ifm_state == IFM_SAVE);
+        REP_AT_PAT:        hit = (ifm_state == IFM_PAT) && (ifm_edges == 2);
+        REP_AT_RESTORE:    hit = (ifm_state == IFM_RESTORE) && (ifm_edges == 1);
+        REP_AT_DECIDE:     hit = tm_d && !test_mode && clk_stop;
+        REP_AT_DECIDE_RST: hit = tm_d && !test_mode && clk_stop;
+        REP_AT_RESUME:     hit = stop_d && !clk_stop && !test_mode;
+        REP_AT_RESUME_RST: hit = stop_d && !clk_stop && !test_mode;
+        default:           hit = !part_rst_n && !clk_stop && if_status.in_slice;
       endcase
-      tm_d = test_mode;
+      tm_d   = test_mode;
+      stop_d = clk_stop;
       k++;
     end
     if (!hit) begin
       fail("slice phase not reached");
     end
-    rep_rst_n  = 1'b0;
-    loaded     = 1'b0;
-    t_rep_fall = int'(cycles);
+
+    // As in the repair chain, the flag can fall one edge after the reset.
+    lag       = (at == REP_AT_DECIDE_RST) || (at == REP_AT_RESUME_RST);
+    rep_rst_n = 1'b0;
+    if (!lag) begin
+      loaded = 1'b0;
+    end
+    t_rep_fall = int'(cycles) + int'(lag);
     step(2);
     rep_rst_n = 1'b1;
 
@@ -1737,8 +1760,8 @@ module tb_nsn_kon;
     $display("tb_nsn_kon: repair lost %s: fall %0d, reset %0d, clocks resume %0d, load %0d to %0d, release %0d",
              name, t_rep_fall, t_rst_dn, t_resume, t_load_start, t_load_done, t_rst_up);
 
-    if (t_rst_dn < 0 || t_resume < 0 || t_rst_dn >= t_resume) begin
-      fail({"partition reset not asserted before the clocks resumed: ", stamps()});
+    if (t_rst_dn < 0 || t_resume < 0 || t_rst_dn > t_resume + 1) begin
+      fail({"partition reset not asserted before the first partition clock edge: ", stamps()});
     end
     if (loads != loads_before + 1 || t_load_start <= t_rst_dn || t_load_start <= t_rep_fall) begin
       fail($sformatf("%0d loads, load start %0d, flag fall %0d, reset %0d", loads - loads_before,
@@ -2930,6 +2953,9 @@ module tb_nsn_kon;
     rep_lost_case(REP_AT_PAT, "in the patterns");
     rep_lost_case(REP_AT_RESTORE, "in the restore shift");
     rep_lost_case(REP_AT_DECIDE, "in the decision cycle");
+    rep_lost_case(REP_AT_DECIDE_RST, "one edge after a repair reset in the decision cycle");
+    rep_lost_case(REP_AT_RESUME, "in the first cycle after the decision");
+    rep_lost_case(REP_AT_RESUME_RST, "one edge after a repair reset in the first cycle after the decision");
     rep_lost_case(REP_AT_PRST, "in the reset of a failing slice");
 
     begin_case("key-on run after in-field testing");
