@@ -45,9 +45,10 @@ tb_nsn_seq      shift and capture schedule of the sequencer and the four
 tb_nsn_kon      every start source and fail reason, watchdogs, soft start,
                 rails, autostart arming, stale results, slice entry and
                 exit order cycle by cycle, every in-field outcome, the
-                repair-loaded flag falling in each slice phase with the
-                partition reset before the resume and the reload before
-                its release
+                repair-loaded flag falling in each slice phase and up to
+                the cycle before the first partition clock edge, alone or
+                one edge after the repair reset, with the partition reset
+                before that edge and the reload before its release
 tb_nsn_fence    random AXI4 traffic through closes and reopens, interconnect
                 reset, clamped outputs, nothing cut, lost or duplicated
 tb_nsn_gld      OTP latency and backpressure, SECDED injection, stale
