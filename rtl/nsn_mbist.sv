@@ -62,6 +62,7 @@ module nsn_mbist
     // pins
     output mb_bus_t                      o_bus,
     output logic        [  NUM_MEMS-1:0] o_mb_en,
+    output logic        [  NUM_MEMS-1:0] o_mb_steer,
     input  logic        [  NUM_MEMS-1:0] i_mb_fail,
     output logic                         o_rep_si,
     output logic                         o_rep_shift,
@@ -234,6 +235,7 @@ module nsn_mbist
       .i_verify_set (verify_set),
       .o_bus        (o_bus),
       .o_mb_en      (o_mb_en),
+      .o_mb_steer   (o_mb_steer),
       .o_pass       (pass_tag),
       .o_elem       (elem_tag),
       .o_op         (op_tag),
@@ -321,6 +323,10 @@ module nsn_mbist
 
   a_en_in_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mb_en != '0 |-> phase_r == PH_PASS);
+
+  a_steer_in_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mb_steer != '0 |-> phase_r == PH_PASS);
 
   a_phase_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_phase_done |=> !o_phase_done);

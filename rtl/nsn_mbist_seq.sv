@@ -22,6 +22,7 @@ module nsn_mbist_seq
     // bus, registered
     output mb_bus_t                     o_bus,
     output logic    [     NUM_MEMS-1:0] o_mb_en,
+    output logic    [     NUM_MEMS-1:0] o_mb_steer,
     // tag of the operation on the bus
     output logic                        o_pass,         // 1 verify
     output logic    [MB_ELEM_IDX_W-1:0] o_elem,
@@ -494,6 +495,7 @@ module nsn_mbist_seq
   mb_bus_t                     bus_nxt;
   logic    [     NUM_MEMS-1:0] en_r;
   logic    [     NUM_MEMS-1:0] en_nxt;
+  logic    [     NUM_MEMS-1:0] steer_r;
   mb_op_e  [   MB_MAX_OPS-1:0] op_list;
   logic                        pass_tag_r;
   logic    [MB_ELEM_IDX_W-1:0] elem_tag_r;
@@ -550,6 +552,19 @@ module nsn_mbist_seq
     endcase
   end
 
+  // Steering is held for the whole test set from the first clear to the
+  // last answer, because a partition flop without reset could otherwise
+  // reach a memory between the operations of its own collar.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      steer_r <= '0;
+    end else if (slot_nxt == SL_IDLE) begin
+      steer_r <= '0;
+    end else if (slot_r == SL_IDLE) begin
+      steer_r <= i_test_set;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bus_r         <= '0;
@@ -574,6 +589,7 @@ module nsn_mbist_seq
 
   assign o_bus         = bus_r;
   assign o_mb_en       = en_r;
+  assign o_mb_steer    = steer_r;
   assign o_pass        = pass_tag_r;
   assign o_elem        = elem_tag_r;
   assign o_op          = op_tag_r;
@@ -598,6 +614,16 @@ module nsn_mbist_seq
 
   a_en_subset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_mb_en & ~set_r) == '0);
+
+  a_en_steered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_mb_en & ~o_mb_steer) == '0);
+
+  a_steer_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy && $past(
+      o_busy
+  ) |-> $stable(
+      o_mb_steer
+  ));
 
   a_op_enabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bus.valid |-> o_mb_en != '0);

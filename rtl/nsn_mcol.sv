@@ -30,6 +30,7 @@ module nsn_mcol
     input  logic                 i_mb_row_fast,
     input  logic [MB_ADDR_W-1:0] i_mb_addr,
     input  logic                 i_mb_en,
+    input  logic                 i_mb_steer,
     output logic                 o_mb_fail,
     // repair chain
     input  logic                 i_rep_si,
@@ -393,7 +394,7 @@ module nsn_mcol
       c_row_r       <= '0;
       c_diff_r      <= '0;
     end else if (!i_test_mode) begin
-      steer_r       <= i_mb_en;
+      steer_r       <= i_mb_steer;
       a_access_r    <= i_mb_en && i_mb_valid && in_range;
       a_write_r     <= i_mb_write;
       a_mark_r      <= i_mb_mark && !i_mb_write;

@@ -85,6 +85,7 @@ module mcol_func
       .i_mb_row_fast(mb_row_fast),
       .i_mb_addr    (mb_addr),
       .i_mb_en      (1'b0),
+      .i_mb_steer   (1'b0),
       .o_mb_fail    (mb_fail),
       .i_rep_si     (rep_si),
       .i_rep_shift  (rep_shift),

@@ -12,6 +12,7 @@ module mcol_func_sva #(
     input logic             i_rst_n,
     input logic             i_test_mode,
     input logic             i_mb_en,
+    input logic             i_mb_steer,
     input logic             i_rep_update,
     input logic             merge_r,
     input logic             steer_r,
@@ -36,7 +37,7 @@ module mcol_func_sva #(
   logic        [WIDTH-1:0] ref_word;
   int unsigned             checks = 0;
 
-  assign disturb = i_rep_update || merge_r || i_mb_en || steer_r;
+  assign disturb = i_rep_update || merge_r || i_mb_en || i_mb_steer || steer_r;
   assign read_check = !disturb && !i_test_mode && i_f_ce && (DUAL_PORT || !i_f_we)
                       && written_r[i_f_raddr];
   assign ref_word = word_r[i_f_raddr];
@@ -73,6 +74,7 @@ bind nsn_mcol mcol_func_sva #(
     .i_rst_n     (i_rst_n),
     .i_test_mode (i_test_mode),
     .i_mb_en     (i_mb_en),
+    .i_mb_steer  (i_mb_steer),
     .i_rep_update(i_rep_update),
     .merge_r     (merge_r),
     .steer_r     (steer_r),

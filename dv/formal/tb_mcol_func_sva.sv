@@ -73,6 +73,7 @@ module tb_mcol_func_run
       .i_mb_row_fast(1'b0),
       .i_mb_addr    ('0),
       .i_mb_en      (1'b0),
+      .i_mb_steer   (1'b0),
       .o_mb_fail    (mb_fail),
       .i_rep_si     (rep_si),
       .i_rep_shift  (rep_shift),

@@ -46,6 +46,7 @@ module tb_reset_known;
   logic [  1:0] mb_bg;
   logic [ 15:0] mb_addr;
   logic [  3:0] mb_en;
+  logic [  3:0] mb_steer;
   logic [ 15:0] otp_addr;
   logic [127:0] chain_si;
   logic [  3:0] cut_clk, scan_en;
@@ -119,6 +120,7 @@ module tb_reset_known;
       .o_mb_row_fast  (mb_row_fast),
       .o_mb_addr      (mb_addr),
       .o_mb_en        (mb_en),
+      .o_mb_steer     (mb_steer),
       .i_mb_fail      ('0),
       .o_rep_si       (rep_si),
       .o_rep_shift    (rep_shift),
@@ -226,7 +228,7 @@ module tb_reset_known;
   // One flag per control output, in the order of the names below. The
   // memory BIST strobes, enables and repair chain strobes are controls, and
   // the operation fields that o_mb_valid qualifies are data.
-  localparam int unsigned NUM_CONTROLS = 39;
+  localparam int unsigned NUM_CONTROLS = 40;
   localparam string CONTROL_NAMES[NUM_CONTROLS] = '{
       "o_tdo_en", "o_pready", "o_pslverr", "o_done", "o_pass_rail", "o_fail_rail",
       "o_busy", "o_irq", "o_pwr_req", "o_otp_req", "o_cut_clk", "o_scan_en",
@@ -234,15 +236,15 @@ module tb_reset_known;
       "o_part_awready", "o_ic_awvalid", "o_part_wready", "o_ic_wvalid", "o_ic_bready",
       "o_part_bvalid", "o_part_arready", "o_ic_arvalid", "o_ic_rready", "o_part_rvalid",
       "o_if_pass_rail", "o_if_fail_rail", "o_if_toggle", "o_rep_rst_n", "o_mb_valid",
-      "o_mb_query", "o_mb_clear", "o_mb_merge", "o_mb_en", "o_rep_shift", "o_rep_capture",
-      "o_rep_update"
+      "o_mb_query", "o_mb_clear", "o_mb_merge", "o_mb_en", "o_mb_steer", "o_rep_shift",
+      "o_rep_capture", "o_rep_update"
   };
 
   function automatic logic [NUM_CONTROLS-1:0] controls_unknown();
     return {
       $isunknown(rep_update), $isunknown(rep_capture), $isunknown(rep_shift),
-      $isunknown(mb_en), $isunknown(mb_merge), $isunknown(mb_clear), $isunknown(mb_query),
-      $isunknown(mb_valid), $isunknown(rep_rst_n),
+      $isunknown(mb_steer), $isunknown(mb_en), $isunknown(mb_merge), $isunknown(mb_clear),
+      $isunknown(mb_query), $isunknown(mb_valid), $isunknown(rep_rst_n),
       $isunknown(if_toggle), $isunknown(if_fail_rail), $isunknown(if_pass_rail),
       $isunknown(part_rvalid), $isunknown(ic_rready), $isunknown(ic_arvalid),
       $isunknown(part_arready), $isunknown(part_bvalid), $isunknown(ic_bready),

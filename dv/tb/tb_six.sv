@@ -288,6 +288,7 @@ module tb_six;
       .i_mb_row_fast(1'b0),
       .i_mb_addr    (16'd0),
       .i_mb_en      (1'b0),
+      .i_mb_steer   (1'b0),
       .o_mb_fail    (),
       .i_rep_si     (1'b0),
       .i_rep_shift  (1'b0),
@@ -345,6 +346,7 @@ module tb_six;
     logic                          mb_row_fast;
     logic        [           15:0] mb_addr;
     logic        [SIX_NUM_MEMS-1:0] mb_en;
+    logic        [SIX_NUM_MEMS-1:0] mb_steer;
     logic        [SIX_NUM_MEMS-1:0] mb_fail;
     logic                          rep_si;
     logic                          rep_so;
@@ -542,6 +544,7 @@ module tb_six;
         .o_mb_row_fast  (mb_row_fast),
         .o_mb_addr      (mb_addr),
         .o_mb_en        (mb_en),
+        .o_mb_steer     (mb_steer),
         .i_mb_fail      (mb_fail),
         .o_rep_si       (rep_si),
         .o_rep_shift    (rep_shift),
@@ -626,6 +629,7 @@ module tb_six;
         .i_mb_row_fast(mb_row_fast),
         .i_mb_addr    (mb_addr),
         .i_mb_en      (mb_en[0]),
+        .i_mb_steer   (mb_steer[0]),
         .o_mb_fail    (mb_fail[0]),
         .i_rep_si     (rep_si),
         .i_rep_shift  (rep_shift),

@@ -115,6 +115,7 @@ module tb_top;
   logic                          mb_row_fast;
   logic        [           15:0] mb_addr;
   logic        [   NUM_MEMS-1:0] mb_en;
+  logic        [   NUM_MEMS-1:0] mb_steer;
   logic        [   NUM_MEMS-1:0] mb_fail;
   logic                          rep_si;
   logic                          rep_shift;
@@ -383,6 +384,7 @@ module tb_top;
       .o_mb_row_fast  (mb_row_fast),
       .o_mb_addr      (mb_addr),
       .o_mb_en        (mb_en),
+      .o_mb_steer     (mb_steer),
       .i_mb_fail      (mb_fail),
       .o_rep_si       (rep_si),
       .o_rep_shift    (rep_shift),
@@ -456,6 +458,7 @@ module tb_top;
       .i_mb_row_fast(mb_row_fast),
       .i_mb_addr    (mb_addr),
       .i_mb_en      (collar_en[0]),
+      .i_mb_steer   (mb_steer[0]),
       .o_mb_fail    (collar_fail[0]),
       .i_rep_si     (rep_chain[0]),
       .i_rep_shift  (rep_shift),
@@ -529,6 +532,7 @@ module tb_top;
         .i_mb_row_fast(mb_row_fast),
         .i_mb_addr    (mb_addr),
         .i_mb_en      (collar_en[k]),
+        .i_mb_steer   (mb_steer[k]),
         .o_mb_fail    (collar_fail[k]),
         .i_rep_si     (rep_chain[k]),
         .i_rep_shift  (rep_shift),
@@ -622,6 +626,7 @@ module tb_top;
       .i_mb_row_fast(1'b0),
       .i_mb_addr    (16'd0),
       .i_mb_en      (1'b0),
+      .i_mb_steer   (1'b0),
       .o_mb_fail    (),
       .i_rep_si     (1'b0),
       .i_rep_shift  (1'b0),
