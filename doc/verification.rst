@@ -67,12 +67,15 @@ tb_nsn_mbist    the engine at 4 and 16 memories against a bus sequence built
                 loads and readouts with a chain model, give-ups, the window
                 kept through a load cut in its shift and cleared by a reset
                 in a readout, run lengths with the partition-reset hold,
-                the refusal of a run with no background
+                the refusal of a run with no background, steering of the
+                test set held in every cycle of the phase, and a clean
+                march with a merge while every functional port writes
 tb_nsn_mcol     five collar shapes: functional traffic through repaired rows
                 and IOs against a fault-free memory, every bus slot of a
                 random operation stream, backgrounds, row-fast order,
                 markers, queries, clear and merge, the chain record, the
-                test-mode freeze and the repair reset
+                test-mode freeze, held steering with the functional port
+                writing in every cycle and the repair reset
 tb_nsn_bira     400 random passes at every spare count, against a model of
                 the order rules and, for single-bit fails, an exhaustive
                 search over spare assignments

@@ -95,6 +95,7 @@ module tb_nsn_mbist_run
   logic        [    WDOG_W-1:0] cycles;
   mb_bus_t                      bus;
   mask_t                        mb_en;
+  mask_t                        mb_steer;
   mask_t                        mb_fail;
   logic                         rep_si;
   logic                         rep_shift;
@@ -154,6 +155,7 @@ module tb_nsn_mbist_run
       .o_cycles          (cycles),
       .o_bus             (bus),
       .o_mb_en           (mb_en),
+      .o_mb_steer        (mb_steer),
       .i_mb_fail         (mb_fail),
       .o_rep_si          (rep_si),
       .o_rep_shift       (rep_shift),
@@ -208,6 +210,13 @@ module tb_nsn_mbist_run
 
   logic  [63:0] stage       [NUM_MEMS];
   logic  [63:0] rep_reg     [NUM_MEMS];
+
+  // Functional port of each collar, chip enable and write enable high while
+  // port_busy is set. A memory whose steering falls while the bus still
+  // serves other collars takes a wrong value at address 0.
+  bit           port_busy;
+  mask_t        steered_r;
+  int           intrusions;
 
   function automatic bit bg_bit(int bg, int a);
     unique case (bg)
@@ -265,6 +274,15 @@ module tb_nsn_mbist_run
   always @(posedge clk) begin
     mask_t now;
     now = '0;
+    if (port_busy && (mb_en != '0)) begin
+      for (int k = 0; k < NUM_MEMS; k++) begin
+        if (steered_r[k] && !mb_steer[k]) begin
+          write_stored(k, 0, (read_stored(k, 0) == 1) ? 0 : 1);
+          intrusions++;
+        end
+      end
+    end
+    steered_r = mb_steer;
     for (int k = 0; k < NUM_MEMS; k++) begin
       if (mb_en[k]) begin
         int a;
@@ -559,6 +577,7 @@ module tb_nsn_mbist_run
   bit        mon_aborted;
   int        mon_last_cycle;
   int        mon_mismatches;
+  int        steer_mismatches;
   mask_t     exp_fail_test;
   mask_t     exp_fail_verify;
   mask_t     exp_in_use;
@@ -576,6 +595,7 @@ module tb_nsn_mbist_run
     mon_verify_added = 0;
     mon_aborted      = 0;
     mon_mismatches   = 0;
+    steer_mismatches = 0;
     exp_fail_test    = '0;
     exp_fail_verify  = '0;
     exp_in_use       = '0;
@@ -607,6 +627,15 @@ module tb_nsn_mbist_run
     end
     if (s.query) ok = ok && (bus.data == s.data);
     checks++;
+    // Every memory of the test set stays steered for the whole stream
+    checks++;
+    if (mb_steer != exp_tested) begin
+      steer_mismatches++;
+      if (steer_mismatches <= 5) begin
+        fail($sformatf("cycle %0d of the stream: steering %0h, test set %0h", mon_idx, mb_steer,
+                       exp_tested));
+      end
+    end
     if (!ok) begin
       mon_mismatches++;
       if (mon_mismatches <= 5) begin
@@ -681,13 +710,13 @@ module tb_nsn_mbist_run
           if (bus.clear) begin
             mon_state = 2;
           end else begin
-            check(!bus.valid && !bus.query && !bus.merge && (mb_en == '0),
+            check(!bus.valid && !bus.query && !bus.merge && (mb_en == '0) && (mb_steer == '0),
                   "bus active before the clear");
           end
         end
         3: begin
-          check(!bus.valid && !bus.query && !bus.clear && !bus.merge && (mb_en == '0),
-                "bus active after the last pass");
+          check(!bus.valid && !bus.query && !bus.clear && !bus.merge && (mb_en == '0) &&
+                    (mb_steer == '0), "bus active after the last pass");
         end
         default: ;
       endcase
@@ -833,8 +862,8 @@ module tb_nsn_mbist_run
       end else begin
         rst_n = 1'b0;
         tick();
-        check((bus == '0) && (mb_en == '0) && !rep_shift && !rep_update, $sformatf(
-              "%s: outputs not idle one cycle into the block reset", name));
+        check((bus == '0) && (mb_en == '0) && (mb_steer == '0) && !rep_shift && !rep_update,
+              $sformatf("%s: outputs not idle one cycle into the block reset", name));
         tick(2);
         rst_n = 1'b1;
         tick(2);
@@ -1245,6 +1274,9 @@ module tb_nsn_mbist_run
     status_w1c  = '0;
     otp_hang    = 0;
     fetch_state = 0;
+    port_busy   = 0;
+    steered_r   = '0;
+    intrusions  = 0;
     for (int k = 0; k < NUM_MEMS; k++) begin
       otp_rec[k] = '0;
       otp_ded[k] = 0;
@@ -1434,6 +1466,29 @@ module tb_nsn_mbist_run
     status_w1c = '0;
     check(!st_soft_seen, "SOFT_SEEN not cleared by W1C");
 
+    // Functional ports busy through the phase: two groups, markers of the
+    // other collars, a merge and a verify pass of memory 0 alone
+    model_clear();
+    c         = short_cfg();
+    c.soft_en = 1'b1;
+    for (int k = 0; k < NUM_MEMS; k++) c.group[k] = 2'(k % 2);
+    stuck[key_of(0, 1)] = 1;
+    port_busy           = 1;
+    intrusions          = 0;
+    run_phase("functional ports busy", c);
+    port_busy = 0;
+    check(intrusions == 0, $sformatf(
+          "functional ports busy: %0d writes reached a memory under test", intrusions));
+    check(!phase_fail && !st_collar_fail, "functional ports busy: march failed");
+    check(mem_status[0] == MEM_PASS_SOFT, "functional ports busy: memory 0 not repaired");
+    for (int k = 1; k < NUM_MEMS; k++) begin
+      check((mem_status[k] == MEM_PASS) || (mem_status[k] == MEM_PASS_FUSE), $sformatf(
+            "functional ports busy: memory %0d status %s", k, status_name(mem_status[k])));
+    end
+    status_w1c = 3'b100;
+    tick();
+    status_w1c = '0;
+
     // Marker lines
     model_clear();
     c                      = short_cfg();
@@ -1488,7 +1543,8 @@ module tb_nsn_mbist_run
     abort = 1'b0;
     check(phase_done, "no phase done one cycle after an abort in the setup");
     tick(2);
-    check(!chain_busy && (mb_en == '0), "chain or bus busy after an abort in the setup");
+    check(!chain_busy && (mb_en == '0) && (mb_steer == '0),
+          "chain or bus busy after an abort in the setup");
     check(!load_done, "setup load reported to the key-on manager");
     otp_hang = 0;
 

@@ -52,6 +52,8 @@ module tb_nsn_mcol_run
   logic                  mb_row_fast;
   logic  [MB_ADDR_W-1:0] mb_addr;
   logic                  mb_en;
+  logic                  mb_steer;
+  logic                  steer_held;
   logic                  mb_fail;
   logic                  rep_si;
   logic                  rep_shift;
@@ -93,6 +95,7 @@ module tb_nsn_mcol_run
       .i_mb_row_fast(mb_row_fast),
       .i_mb_addr    (mb_addr),
       .i_mb_en      (mb_en),
+      .i_mb_steer   (mb_steer),
       .o_mb_fail    (mb_fail),
       .i_rep_si     (rep_si),
       .i_rep_shift  (rep_shift),
@@ -112,6 +115,10 @@ module tb_nsn_mcol_run
       .o_m_wdata    (m_wdata),
       .i_m_rdata    (m_rdata)
   );
+
+  // Steering follows the enable unless a test holds it, as the engine does
+  // for the whole MBIST phase
+  assign mb_steer = mb_en || steer_held;
 
   tb_mcol_mem #(
       .WORDS    (WORDS),
@@ -1030,6 +1037,107 @@ module tb_nsn_mcol_run
     slot_check = 1'b0;
   endtask
 
+  // ==========================================================================
+  // Functional port busy while steering is held
+  // ==========================================================================
+  // Chip enable and write enable of the functional port stay high with
+  // random addresses and data, as from partition flops without reset. The
+  // memory must see exactly the enabled in-range bus operations.
+  logic [63:0] noise;
+  bit          noise_on;
+  bit          access_q;
+  bit          write_q;
+  bit          held_q;
+  int          port_checks;
+
+  always @(negedge clk) begin
+    if (noise_on) begin
+      noise   = noise ^ (noise << 13);
+      noise   = noise ^ (noise >> 7);
+      noise   = noise ^ (noise << 17);
+      f_ce    = 1'b1;
+      f_we    = 1'b1;
+      f_waddr = AW'(noise);
+      f_raddr = AW'(noise >> 20);
+      f_wdata = WIDTH'({noise, noise});
+    end
+  end
+
+  always @(posedge clk) begin
+    access_q <= mb_en && mb_valid && (32'(mb_addr) < DEPTH);
+    write_q  <= mb_en && mb_valid && (32'(mb_addr) < DEPTH) && mb_write;
+    held_q   <= steer_held;
+  end
+
+  always @(negedge clk) begin
+    if (noise_on && held_q && !test_mode) begin
+      port_checks++;
+      check($sformatf("chip enable %b write enable %b, bus access %b write %b",
+                      m_ce, m_we, access_q, write_q), m_ce === access_q && m_we === write_q);
+    end
+  end
+
+  // An operation of another collar, a marked read now and then
+  task automatic other_collar_op(int bg, bit row_fast);
+    bit mark;
+    mark = (pick(4) == 0);
+    bus_op(mark ? 1'b0 : 1'(pick(2)), 1'(pick(2)), bg, mark ? 0 : pick(DEPTH), row_fast, mark,
+           1'b0);
+  endtask
+
+  task automatic test_held_steering();
+    phase = "held steering";
+    load_record(random_record());
+    clear_faults();
+    slot_check = 1'b1;
+    for (int n = 0; n < 2; n++) begin
+      int bg;
+      bit row_fast;
+      bg       = pick(4);
+      row_fast = 1'(pick(2));
+
+      @(negedge clk);
+      steer_held = 1'b1;
+      noise_on   = 1'b1;
+      bus_clear();
+      for (int a = 0; a < int'(DEPTH); a++) begin
+        bus_op(1'b1, 1'b0, bg, a, row_fast);
+        other_collar_op(bg, row_fast);
+      end
+      // Other groups run while this collar waits
+      for (int c = 0; c < 20; c++) other_collar_op(bg, row_fast);
+      for (int a = 0; a < int'(DEPTH); a++) begin
+        bus_op(1'b0, 1'b0, bg, a, row_fast);
+        if (pick(3) == 0) other_collar_op(bg, row_fast);
+        bus_op(1'b1, 1'b1, bg, a, row_fast);
+      end
+      for (int a = int'(DEPTH) - 1; a >= 0; a--) begin
+        bus_op(1'b0, 1'b1, bg, a, row_fast);
+        if (pick(3) == 0) other_collar_op(bg, row_fast);
+      end
+      idle_cycle();
+      bus_op(1'b0, 1'b1, bg, 0, row_fast, 1'b1, 1'b0);
+      bus_op(1'b0, 1'b1, bg, 0, row_fast, 1'b1);
+      bus_op(1'b0, 1'b1, bg, 0, row_fast, 1'b1, 1'b0);
+      idle_cycle();
+      bus_query(1'b0);
+      bus_query(1'b1);
+      bus_drain();
+      check_capture($sformatf("held steering %0d after the pass", n));
+
+      // Steering drops at the end of the phase
+      @(negedge clk);
+      noise_on   = 1'b0;
+      steer_held = 1'b0;
+      mb_en      = 1'b0;
+      function_idle();
+    end
+    slot_check = 1'b0;
+    check("held steering: no port check made", port_checks > 0);
+    functional_fill();
+    functional_traffic(100);
+  endtask
+
   // Repair reset in mid-traffic
   task automatic test_reset_traffic();
     phase = "reset in traffic";
@@ -1073,6 +1181,10 @@ module tb_nsn_mcol_run
     rst_n       = 1'b0;
     test_mode   = 1'b0;
     mb_en       = 1'b0;
+    steer_held  = 1'b0;
+    noise       = SEED ^ 64'h9E37_79B9_7F4A_7C15;
+    noise_on    = 1'b0;
+    port_checks = 0;
     rep_si      = 1'b0;
     rep_shift   = 1'b0;
     rep_capture = 1'b0;
@@ -1104,6 +1216,7 @@ module tb_nsn_mcol_run
     test_backgrounds();
     test_repair_flow();
     test_freeze();
+    test_held_steering();
     test_reset_traffic();
 
     $display(
