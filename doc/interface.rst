@@ -1527,6 +1527,8 @@ o_mb_merge      out 1        soft-repair strobe
 o_mb_row_fast   out 1        address order of the run, 1 row-fast
 o_mb_addr       out 16       linear address
 o_mb_en         out NUM_MEMS collar enable, memory k in bit k
+o_mb_steer      out NUM_MEMS BIST steering of collar k in bit k, held for the
+                             MBIST phase
 i_mb_fail       in  NUM_MEMS fail bit of collar k in bit k
 o_rep_si        out 1        repair chain input, to collar 0
 o_rep_shift     out 1        repair chain shift
@@ -1540,13 +1542,23 @@ memory of the pass in the clear cycle, the two query cycles, the
 MBIST_LAT cycles that follow them and the drain after an abort. During the
 operations, pauses and the two idle slots of a group it is high for the
 group's memories of the pass, in a marked-read slot for the addressed
-collar alone, and in the merge cycle for the memories that merge. A collar
-steers its memory to the bus only while its enable is high and o_test_mode
-is low, and it completes the fail slots of operations already taken after
-its enable falls. The strobes
-o_mb_valid, o_mb_clear, o_mb_merge and o_mb_query act only in collars whose
-enable is high in the same cycle. At most one of o_mb_valid, o_mb_query,
-o_mb_clear and o_mb_merge is high in a cycle.
+collar alone, and in the merge cycle for the memories that merge. The
+strobes o_mb_valid, o_mb_clear, o_mb_merge and o_mb_query act only in
+collars whose enable is high in the same cycle. At most one of o_mb_valid,
+o_mb_query, o_mb_clear and o_mb_merge is high in a cycle.
+
+o_mb_steer is high for every memory of the run's test set from the clear
+cycle of the test pass to the last cycle in which o_mb_en is high, and low
+in every other cycle. It stays high through group changes, pauses, marked
+reads of other collars, the merge cycle and the verify pass, and o_mb_en is
+high only where o_mb_steer is high. A collar steers its memory to the bus
+while its o_mb_steer bit is high and o_test_mode is low, and it registers
+the bit with the operation of the same cycle. A steered collar drives the
+memory's chip enable and write enable only for its own enabled operations
+and holds them low in every other cycle, so the functional port never
+reaches a memory under test, also when the partition's flops that drive
+it have no reset. A collar completes the fail slots of operations already
+taken after its enable falls.
 
 15.2 Bus timing
 ---------------
@@ -2023,9 +2035,10 @@ Case                            Outcome
 =============================== ==============================================
 Abort or run watchdog in the    No further operation, query, clear or merge is
 MBIST phase                     issued. o_mb_en stays high for the memories
-                                of the pass for MBIST_LAT cycles while the
-                                answers drain and then falls, so the collars
-                                return to functional steering. A solution not
+                                of the pass and o_mb_steer for the test set
+                                for MBIST_LAT cycles while the answers drain.
+                                Both then fall, so the collars return to
+                                functional steering. A solution not
                                 yet merged is dropped, and a merge already
                                 strobed stays in the repair registers. The
                                 LBIST phase is not run, the verdict is fail
@@ -2078,8 +2091,8 @@ the other resets leave every repair in use unchanged.
 =============== ===============================================================
 Reset           Effect
 =============== ===============================================================
-i_rst_n         The bus strobes and o_mb_en go low in the reset, so the
-                collars return to functional steering with their repair
+i_rst_n         The bus strobes, o_mb_en and o_mb_steer go low in the reset,
+                so the collars return to functional steering with their repair
                 registers intact, and a chain operation stops without an
                 update. The run gives no verdict (section 4). MB_CFG0 to
                 MB_CFG6 return to their reset values and REP_WIN reads 0.
