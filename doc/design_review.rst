@@ -680,3 +680,71 @@ kept start with the in-field enable left free (kon_keep_race).
      - ``unit-tb_nsn_kon_mb`` (APB register-run start and i_sm_start as a
        load falls due: the APB start is refused and the kept start runs as
        an OTP run of i_sm_start)
+
+5.3 Findings After the Release
+------------------------------
+
+The four cases below were on the known-issues list of the release with
+memory BIST and repair, three of them found by reading the RTL. Each is
+now fixed, and each has a top-level test that fails on the RTL of that
+release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R5-14
+     - The repair reset asserted alone during a passing in-field slice.
+       The slice reopened the fence before the key-on manager closed it
+       again, so the partition ran for a few cycles on cleared repairs
+       and read unrepaired rows and IOs.
+     - high
+     - A slice in which the loaded flag falls, or the synchronized repair
+       reset is seen low up to the cycle before the clocks resume, ends as
+       a failing slice with reason REP_LOAD: the partition reset is
+       asserted before the clocks resume and the key-on manager loads the
+       repair from OTP before it releases the reset (sections 14.2 and
+       15.10 of the specification).
+     - top-level ``rep_rst_slice_settle``, ``rep_rst_slice_save``,
+       ``rep_rst_slice_patterns``, ``rep_rst_slice_restore`` and
+       ``rep_rst_slice_decision``, ``unit-tb_nsn_kon`` (nine placements
+       from the clock stop to the cycle after the decision)
+   * - R5-15
+     - A block reset between the window load of a load command that met
+       a repair reset and the load from OTP that follows it. The reset
+       cleared the due load, so the partition was released on the
+       window's repair.
+     - medium
+     - The due load from OTP belongs to the repair reset. It is set by
+       the synchronized repair reset and cleared only by a load from OTP
+       that meets it, never by i_rst_n (section 15.10).
+     - top-level ``rep_rst_window_rst``, ``unit-tb_nsn_kon_mb``
+   * - R5-16
+     - An ATE_CTRL start kept by the key-on manager while a repair load
+       was due. The register bank passed a TAP abort only during a TAP
+       run, so an ATE_CTRL abort, TRST* or Test-Logic-Reset could not
+       cancel the kept start, which later ran.
+     - medium
+     - The key-on manager reports a kept TAP start to the bank, which
+       treats it as a TAP run: ATE_STATUS.TAP_RUN reads 1 and the three
+       TAP aborts cancel it (sections 13.3 and 15.12).
+     - top-level ``keep_tap_abort_due``, ``keep_tap_trst_due`` and
+       ``keep_tap_tlr_due``, ``unit-tb_nsn_tap``, ``unit-tb_nsn_kon_mb``,
+       proofs ``kon_keep`` and ``acc_run``
+   * - R5-17
+     - A collar not addressed by the current operation (another group,
+       or another collar's marked read) returned its memory to the
+       functional port during the MBIST phase. A partition whose
+       chip-enable flop has no reset would then write into a memory under
+       test and fail the march.
+     - medium
+     - The engine drives a steering level per collar (o_mb_steer), held
+       for every collar of the test set through the whole phase, and a
+       collar not addressed keeps its memory's enables low (section 15).
+     - top-level ``mb_func_ce_high``, ``unit-tb_nsn_mbist`` and
+       ``unit-tb_nsn_mcol``
