@@ -565,17 +565,17 @@ MBIST        mb_clean_mbist, mb_ce_watch,      The memories start unknown, and a
 ============ ================================= ===============================================
 
 Two other runs stay in the four-state simulator, although they check
-nothing that needs four states, because in Verilator they cost no less.
-The run-time tests (``make runtime``) check cycle counts and verdicts. On
-the coverage image of ``make test`` the key-on run of this release had
-taken 1,547 s of processor time when it was stopped unfinished, and the
-four-state run took 26 minutes in CI alone on an eight-core machine. An
-image without coverage would be a build of its own. The six-instance
-scenarios (``make six``) took 1,430 s of processor time in the four-state
-simulator, compile included, while their Verilator build alone had taken
-more than 1,150 s when it was stopped unfinished. Neither run has moved,
-and ``RUNTIME_SIM=verilator``, or ``TB_SIM`` left at its default, runs
-them in Verilator.
+nothing that needs four states, because in Verilator they cost more. The
+run-time tests (``make runtime``) check cycle counts and verdicts. On the
+coverage image of ``make test`` the key-on run had taken 1,547 s of
+processor time when it was stopped unfinished, while the four-state run,
+with one simulator thread, takes 582 s of processor time. An image
+without coverage would be a build of its own. The six-instance scenarios
+(``make six``) took 1,430 s of processor time in the four-state simulator
+with its default thread count, compile included, while their Verilator
+build alone had taken more than 1,150 s when it was stopped unfinished.
+Neither run has moved, and ``RUNTIME_SIM=verilator``, or ``TB_SIM`` left
+at its default, runs them in Verilator.
 
 3.2 Memory BIST Tests
 ---------------------
