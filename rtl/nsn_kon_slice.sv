@@ -422,9 +422,9 @@ module nsn_kon_slice
       // A repair lost in the first cycle after the decision fails the slice
       // with the fence still closed, and the reset reaches the partition
       // before its first clock edge. The hold is one cycle shorter, so the
-      // slice ends when one failing at the decision would, and the
-      // partition, whose clocks already run, sees no fewer reset edges. A fence still in reset
-      // ignores the open, so it is repeated.
+      // slice ends when one failing at the decision would and the partition
+      // sees no fewer reset edges. A fence still in reset ignores the open,
+      // so it is repeated.
       IF_RESUME: begin
         if (resume_lost) begin
           state_nxt     = IF_PRST;
