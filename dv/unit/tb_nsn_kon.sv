@@ -817,6 +817,7 @@ module tb_nsn_kon;
     loads        = 0;
     repaired     = 1'b0;
     other_loads  = 0;
+    rep_watch    = 1'b0;
     t_load_start = -1;
     t_load_done  = -1;
   end
@@ -868,10 +869,6 @@ module tb_nsn_kon;
   int t_rep_fall;
   int t_rst_dn;
   int t_rst_up;
-
-  initial begin
-    rep_watch = 1'b0;
-  end
 
   always @(negedge clk) begin
     #3;
