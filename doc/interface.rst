@@ -124,8 +124,11 @@ i_otp_rdata     in  39    codeword, data in [31:0], check bits in [38:32]
 =============== === ===== =====================================================
 
 A response whose address is not that of the oldest read in flight is
-dropped. The read stays in flight until a matching response arrives, so a
-response left over from before a reset is never used.
+dropped, and the read stays in flight until a matching response arrives. A
+stale response with the address of the oldest read in flight is taken as
+its answer. OTP words do not change, so its data is the same. Across a
+block reset the OTP controller may hold reads issued before it as well as
+the block's two.
 
 3.4 APB4 target
 ---------------
@@ -280,6 +283,10 @@ then post_settle cycles          scan enable still low, no pulse
 next cycle                       scan enable high, load advance
 next cycle                       pulse cycle of the first shift edge
 ================================ ==============================================
+
+In an LBIST window scan enable rises in the cycle after post_settle. A
+window that waits (the 9-cycle checkpoint stretch, a mask record, a golden
+or a seed) waits with scan enable high and no pulse until the load advance.
 
 A reseed (section 6.5), the checkpoint snapshot and compare, the test-point
 phase change and the mask swap all take place inside the window. A window
@@ -572,7 +579,9 @@ Code State      Action
 4    RELEASE    sequencer done, o_pwr_req low, waiting for i_pwr_gnt low,
                 test mode off
 5    PRST       partition reset held for part_rst_cycles
-6    DONE       verdict latched, o_done high, fence open
+6    DONE       verdict latched, o_done high, fence open, until the next
+                start. A recovery after i_axi_rst_n (RECOVER) then returns
+                to IDLE with o_done and the rails kept.
 7    RECOVER    after a reset: partition reset held, then fence opened
 8    MBIST      memory BIST phase after the grant, test mode off (section 15)
 9    LOAD       repair load with the partition reset held (section 15.10)
@@ -796,20 +805,24 @@ Word      Bits    Field            Meaning
 The bounding classes are 0 SRAM read data, 1 ADC interface, 2 CDC
 receiver outputs and 3 non-scan flop outputs.
 
+In a register run reseed_count and mask_count must be 0, because a
+register run fetches no records.
+
 11 Test Points and X-Bounding
 =============================
 
 o_test_mode is high from the start of the TEST state to the end of the
-RELEASE state. o_xb_sel is xb_sel while test mode is high and zero
-otherwise. At each load advance, o_xb_rnd takes ring bits 15:0 and
-o_tp_rnd takes ring bits 23:16 of the ring state used by that advance,
-and both hold until the next load advance. o_tp_en carries the group
-enables of the current phase when tp_enable is set: pattern p is in phase
-q when p is at least tp_bound of phase q and below that of phase q + 1,
-with phase 0 starting at pattern 0. When the bounds are not in increasing
-order, the highest phase whose bound p has reached is taken. The enables
-change with the random bits at the load advance. Outside test mode
-o_xb_rnd, o_tp_rnd and o_tp_en are zero as well.
+RELEASE state. In a key-on run the capture clocks take one functional edge
+in the first cycle of TEST, before the first shift phase. o_xb_sel is
+xb_sel while test mode is high and zero otherwise. At each load advance,
+o_xb_rnd takes ring bits 15:0 and o_tp_rnd takes ring bits 23:16 of the
+ring state used by that advance, and both hold until the next load advance.
+o_tp_en carries the group enables of the current phase when tp_enable is
+set: pattern p is in phase q when p is at least tp_bound of phase q and
+below that of phase q + 1, with phase 0 starting at pattern 0. When the
+bounds are not in increasing order, the highest phase whose bound p has
+reached is taken. The enables change with the random bits at the load
+advance. Outside test mode o_xb_rnd, o_tp_rnd and o_tp_en are zero as well.
 
 The inserted cells behave as listed below.
 
@@ -832,7 +845,8 @@ Writes complete with no wait state and reads with one. An access to an
 unmapped address completes with PSLVERR, reads 0 and changes nothing. A
 write to a configuration register (CFG, SEED, GOLDEN, WDOG) while
 STATUS.BUSY is set completes with PSLVERR and changes nothing. Writes use
-PSTRB. PREADY is low while the block is in reset.
+PSTRB. A write to a read-only register completes without PSLVERR and
+changes nothing. PREADY is low while the block is in reset.
 
 12.2 Map
 --------
@@ -871,7 +885,7 @@ Offset Name            Access Fields
                               31 VALID
 0x0B8  ECC_DED_ADDR    RO     15:0 address of the first double-bit error,
                               31 VALID
-0x0BC  PAT_DONE        RO     19:0 patterns completed in the last run
+0x0BC  PAT_DONE        RO     19:0 patterns captured in the last run
 0x0C0  IF_CTRL         RW     0 ENABLE, 7:4 SLICE_LEN (0 taken as 1),
                               9:8 SAVE_DIV (0: 2, 1: 4, 2: 8, 3: 2);
                               reset 32'h0000_0210
@@ -898,8 +912,9 @@ CFG registers reset to zero, except CFG6, which resets to soft_shifts 64
 and part_rst_cycles 16. After an OTP run the CFG registers hold the loaded
 descriptor. The CFG registers read the record in force, so during a
 compression session CFG2 reads comp_mode set and the 50 percent budget.
-The ECC counters clear only on reset. The run-result registers (MISR,
-FIRST_FAIL, CKPT_COUNT, PAT_DONE) clear at the start of each run.
+ECC_SEC_COUNT, ECC_SEC_ADDR and ECC_DED_ADDR clear only on reset. The
+run-result registers (MISR, FIRST_FAIL, CKPT_COUNT, PAT_DONE) clear at the
+start of each run.
 
 12.3 Requests that meet
 -----------------------
@@ -1082,7 +1097,9 @@ While an in-system run holds the partition, REG_ACCESS and ATE_CTRL accesses
 complete with ERROR and LOCKOUT set and do nothing. Each refused access sets
 IRQ_STATUS.LOCKOUT, which raises the interrupt when enabled. STATUS.LOCKOUT
 reads the same bit, so it stays set until IRQ_STATUS.LOCKOUT is written with
-1. IDCODE, BYPASS and MISR_READ keep working.
+1. IDCODE, BYPASS and MISR_READ keep working. A readout is not an
+in-system run. A TAP command refused during it because the chain is held
+completes with ERROR and LOCKOUT 0.
 
 13.5 Resets
 -----------
@@ -1368,8 +1385,9 @@ slice
 i_rst_n during a slice             saved state lost; the partition is held
                                    in reset and released as section 4 states
 i_rst_n between slices             session ends, partition undisturbed
-i_axi_rst_n before the drain       slice skipped; as outside a run, the
-acknowledge                        partition is reset and the fence reopened
+i_axi_rst_n before the drain       slice skipped and counted in
+acknowledge                        IF_STATUS.MISSES; as outside a run, the
+                                   partition is reset and the fence reopened
 i_axi_rst_n after the acknowledge  slice continues, partition resumes
                                    without a reset. Still low at step 8,
                                    the slice waits for it without the
@@ -1387,7 +1405,12 @@ TRST* or TLR while enabled         no effect on in-field testing, during or
 ================================== ==========================================
 
 The abort is i_sm_abort or CTRL.ABORT. The slice watchdog counts
-IF_SLICE_LIMIT cycles from the grant to the fence opening. Two more limits
+IF_SLICE_LIMIT cycles from the grant until the sequencer ends the restore
+shift (step 6), once the last unload has reached the compare. Steps 7 and 8
+take at most post_settle (0 taken as 1) + 3 further cycles up to the first
+functional clock edge and are not watched: the settle, the decision cycle
+and the two cycles from the clock-stop release to that edge (section 14.2).
+Two more limits
 keep a slice bounded when the sequencer stops answering. A sequencer that
 has not reported an abort before the first save edge within 32 cycles is
 left behind as the slice is skipped, and a slice cut by the watchdog whose
@@ -1456,7 +1479,10 @@ reason that ended in-field testing. A skipped slice leaves RESULT_VALID,
 LAST_PASS and IF_SLICES unchanged. A slice aborted from its first save edge
 on is completed, so it sets RESULT_VALID and LAST_PASS from its own
 compares and counts in IF_SLICES, and LAST_REASON then reads ABORT after a
-passing slice and the fail reason after a failing one. FAIL is the latched
+passing slice and the fail reason after a failing one. For a
+repair-loaded flag that falls in the partition reset of a failing slice,
+LAST_REASON reads REP_LOAD and IF_FIRST_FAIL keeps the slice's interval.
+FAIL is the latched
 in-field fail. It is set by every in-field fail of section 14.5 and never
 by an abort.
 IF_CLEAR.CLEAR zeroes RESULT_VALID, LAST_PASS, LAST_REASON, FAIL,
@@ -1579,12 +1605,13 @@ An operation that the block drives on the bus in cycle t is registered by
 the collar, applied to the memory in cycle t + 1, read data leaves the
 memory in cycle t + 2 and is registered, and the compare result is
 registered in cycle t + 3. The fail bit of the operation is therefore seen
-at i_mb_fail in cycle t + MBIST_LAT, with MBIST_LAT = 4. A collar drives its
-fail bit high only in the slot of an enabled read that failed, of an
-enabled marked read that did not fail, or of an enabled query whose flag is
-set, and low in every other cycle. Operations on one address may follow
-each other in consecutive cycles, and a read sees the data of a write in
-the cycle before it.
+at i_mb_fail in cycle t + MBIST_LAT, with MBIST_LAT = 4. A collar drives
+its fail bit high only in the slot of an enabled read that failed, of an
+enabled marked read in which at least one compared bit holds its written
+value (section 15.6), or of an enabled query whose flag is set, and low in
+every other cycle. Operations on one address may follow each other in
+consecutive cycles, and a read sees the data of a write in the cycle before
+it.
 
 15.3 Address mapping and data
 -----------------------------
@@ -2002,7 +2029,9 @@ and COLLAR_FAIL clear at the start of a run with MBIST content. LOADED,
 REP_DED and REP_TIMEOUT clear on i_rep_rst_n, SOFT_SEEN on i_rep_rst_n or
 by W1C. READ_DONE is set when a readout ends and clears when the next
 chain operation starts. The repair window addresses of memories at or
-above NUM_MEMS are unmapped.
+above NUM_MEMS are unmapped. The value read from REP_WIN bits outside the
+fields of the record (section 15.4) and from MB_CFG5 fields of memories at
+or above NUM_MEMS is not specified.
 
 STATUS.BUSY is set during a run, as o_busy is, and also while a repair load
 outside a run or a readout holds the chain. For a load outside a run it is
@@ -2048,7 +2077,11 @@ The resets are given in section 15.14.
 Case                            Outcome
 =============================== ==============================================
 Abort or run watchdog in the    No further operation, query, clear or merge is
-MBIST phase                     issued. o_mb_en stays high for the memories
+MBIST phase                     issued from the second i_clk edge after the
+                                edge that completes the APB write of
+                                CTRL.ABORT, or from the third after the
+                                first edge that samples i_sm_abort high.
+                                o_mb_en stays high for the memories
                                 of the pass and o_mb_steer for the test set
                                 for MBIST_LAT cycles while the answers drain.
                                 Both then fall, so the collars return to
@@ -2114,8 +2147,9 @@ i_rst_n         The bus strobes, o_mb_en and o_mb_steer go low in the reset,
                 partition stays in reset behind the closed fence and is
                 released as section 4 states, without a repair load when
                 LOADED is set and no load from OTP is due after i_rep_rst_n
-                (section 15.10). A load cut by the reset is made again
-                before the release.
+                (section 15.10). A load from OTP cut by the reset is made
+                again before the release. A load command cut by it is
+                dropped, and the collars keep their repairs.
 i_axi_rst_n     A run continues, and its MBIST phase gives the same bus
                 operations and results as without the reset. Outside a run
                 the partition is reset as section 4 states, and a repair
@@ -2129,7 +2163,9 @@ i_rep_rst_n     Every repair register, every analyzer and LOADED, REP_DED,
                 kept, and the records are loaded from OTP before its
                 partition reset is released. A load command is such a run,
                 and its window load does not replace the load from OTP
-                (section 15.10). With the partition running
+                (section 15.10). A run that starts while i_rep_rst_n is
+                already low gives its own verdict, and the load at its end
+                is made as section 15.10 states. With the partition running
                 outside a run, the fence closes and drains, the partition
                 reset is asserted, the key-on rails drop to fail with
                 reason REP_LOAD, an in-field session ends with an in-field
