@@ -1410,12 +1410,11 @@ shift (step 6), once the last unload has reached the compare. Steps 7 and 8
 take at most post_settle (0 taken as 1) + 3 further cycles up to the first
 functional clock edge and are not watched: the settle, the decision cycle
 and the two cycles from the clock-stop release to that edge (section 14.2).
-Two more limits
-keep a slice bounded when the sequencer stops answering. A sequencer that
-has not reported an abort before the first save edge within 32 cycles is
-left behind as the slice is skipped, and a slice cut by the watchdog whose
-restore has not ended 16 x SAVE_DEPTH + 1,024 cycles after the cut is
-ended as a SLICE_WDOG fail with the partition reset.
+Two more limits keep a slice bounded when the sequencer stops answering. A
+sequencer that has not reported an abort before the first save edge within
+32 cycles is left behind as the slice is skipped, and a slice cut by the
+watchdog whose restore has not ended 16 x SAVE_DEPTH + 1,024 cycles after
+the cut is ended as a SLICE_WDOG fail with the partition reset.
 
 An abort is taken in every state of a session, including the descriptor
 check and the last cycle of a slice. An abort before the first save edge
@@ -1479,16 +1478,15 @@ reason that ended in-field testing. A skipped slice leaves RESULT_VALID,
 LAST_PASS and IF_SLICES unchanged. A slice aborted from its first save edge
 on is completed, so it sets RESULT_VALID and LAST_PASS from its own
 compares and counts in IF_SLICES, and LAST_REASON then reads ABORT after a
-passing slice and the fail reason after a failing one. For a
-repair-loaded flag that falls in the partition reset of a failing slice,
-LAST_REASON reads REP_LOAD and IF_FIRST_FAIL keeps the slice's interval.
-FAIL is the latched
-in-field fail. It is set by every in-field fail of section 14.5 and never
-by an abort.
-IF_CLEAR.CLEAR zeroes RESULT_VALID, LAST_PASS, LAST_REASON, FAIL,
-START_REFUSED, IF_SLICES, IF_SESSIONS and IF_FIRST_FAIL. It does not change
-the rails or the consecutive-skip count. A write of IF_CTRL with ENABLE 0
-while enabled clears ENABLE only, and the other fields keep their values.
+passing slice and the fail reason after a failing one. For a repair-loaded
+flag that falls in the partition reset of a failing slice, LAST_REASON
+reads REP_LOAD and IF_FIRST_FAIL keeps the slice's interval. FAIL is the
+latched in-field fail. It is set by every in-field fail of section 14.5 and
+never by an abort. IF_CLEAR.CLEAR zeroes RESULT_VALID, LAST_PASS,
+LAST_REASON, FAIL, START_REFUSED, IF_SLICES, IF_SESSIONS and IF_FIRST_FAIL.
+It does not change the rails or the consecutive-skip count. A write of
+IF_CTRL with ENABLE 0 while enabled clears ENABLE only, and the other
+fields keep their values.
 
 The run-result registers (MISR, FIRST_FAIL, CKPT_COUNT, PAT_DONE) follow
 the session. Between its slices MISR, CKPT_COUNT and PAT_DONE read as the
