@@ -29,6 +29,7 @@ module nsn_cmp
     input  logic      [  TESTER_W-1:0] i_tester_si,     // registered tester inputs
     input  logic                       i_mask_code_lo,  // code bits 7:0 on the tester inputs
     input  logic                       i_mask_code_hi,  // code bits 15:8 on the tester inputs
+    input  logic                       i_stream_ded,    // sticky, a record may be corrupt
     // to nsn_misr
     output logic                       o_beat_valid,
     output beat_t                      o_beat,
@@ -368,15 +369,18 @@ module nsn_cmp
   a_mask_take_empty :
   assert property (mask_take |-> !next_valid_r);
 
+  // A record read with a double-bit error may hold any index, and the run
+  // fails on the flag, so the order checks stand down once it is set.
   a_mask_order :
-  assert property (i_mask_valid && next_valid_r |-> i_mask.pat >= next_r.pat);
+  assert property (i_mask_valid && next_valid_r && !i_stream_ded |-> i_mask.pat >= next_r.pat);
 
   a_one_due_per_swap :
-  assert property (next_due && i_mask_valid |-> i_mask.pat > i_unload_pat);
+  assert property (next_due && i_mask_valid && !i_stream_ded |-> i_mask.pat > i_unload_pat);
 
   // a record for this unload still on the stream arrived too late
   a_mask_in_time :
-  assert property (i_mask_swap && !next_valid_r && i_mask_valid |-> i_mask.pat > i_unload_pat);
+  assert property (i_mask_swap && !next_valid_r && i_mask_valid && !i_stream_ded
+                   |-> i_mask.pat > i_unload_pat);
 
   a_active_hold :
   assert property (active_idle |=> $stable(active_mask_r) && $stable(code_mask_r));

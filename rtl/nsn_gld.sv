@@ -25,6 +25,7 @@ module nsn_gld
     output logic                       o_desc_err,
     output logic                       o_desc_ded,
     output logic                       o_stream_ded,
+    output logic                       o_dec_idle,          // no run word between response and flag
     // configuration
     // Only the stream counts are read from the record in force
     /* verilator lint_off UNUSEDSIGNAL */
@@ -235,6 +236,7 @@ module nsn_gld
   logic                   syn_dead_r;
   logic                   syn_rep_r;
   logic                   out_dead_r;
+  logic                   syn_run_r;
 
   // The decoder runs without its own flush. Each stage keeps whether its
   // word was retired by the flush of its class, as the flush input would.
@@ -248,10 +250,12 @@ module nsn_gld
       syn_dead_r <= 1'b0;
       syn_rep_r  <= 1'b0;
       out_dead_r <= 1'b0;
+      syn_run_r  <= 1'b0;
     end else begin
       syn_dead_r <= class_kill(rsp_tag.rep, kill, rep_kill);
       syn_rep_r  <= rsp_tag.rep;
       out_dead_r <= syn_dead_r || class_kill(syn_rep_r, kill, rep_kill);
+      syn_run_r  <= rsp_use && !rsp_tag.rep;
     end
   end
 
@@ -410,6 +414,10 @@ module nsn_gld
   assign o_desc_err   = desc_err_r;
   assign o_desc_ded   = desc_ded_r;
   assign o_stream_ded = stream_ded_r;
+
+  // A run word taken from the port reaches the flag three edges later
+  assign o_dec_idle   = !(rsp_use && !rsp_tag.rep) && !syn_run_r
+                        && !(dec_valid && !dec_side.tag.rep);
   assign o_cfg_we     = cfg_we_r;
   assign o_cfg        = cfg_from_words(desc_words_r);
   assign o_mb_cfg_we  = cfg_we_r;

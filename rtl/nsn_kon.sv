@@ -14,6 +14,7 @@ module nsn_kon
     input logic i_clk,
     input logic i_rst_n,  // synchronized block reset
     input logic i_axi_rst_n,  // synchronized fence reset
+    input logic i_axi_rst_copy_n,  // fence reset, changes at edges only
     // only the run-control fields of the record are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t i_cfg,
@@ -39,6 +40,7 @@ module nsn_kon
     input logic i_desc_err,
     input logic i_desc_ded,  // with i_desc_err: DED, else invalid
     input logic i_stream_ded,  // sticky during the run
+    input logic i_dec_idle,  // every taken OTP response is checked
     // nsn_seq
     output logic o_seq_start,
     output logic o_seq_abort,
@@ -111,6 +113,7 @@ module nsn_kon
     input logic i_load_ded,
     input logic i_loaded,
     input logic i_rep_rst_n,  // synchronized repair reset
+    input logic i_rep_rst_copy_n,  // repair reset, changes at edges only
     output logic o_read_start,
     input logic i_chain_busy,
     output logic o_run_busy,  // a run or load command, for the pin and the TAP
@@ -665,7 +668,8 @@ module nsn_kon
       .i_load_done   (i_load_done),
       .i_load_ded    (i_load_ded),
       .i_loaded      (i_loaded),
-      .i_rep_rst_n   (i_rep_rst_n)
+      .i_rep_rst_n   (i_rep_rst_n),
+      .i_rep_rst_copy_n(i_rep_rst_copy_n)
   );
 
   // ==========================================================================
@@ -904,7 +908,7 @@ module nsn_kon
   ) u_slice (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_axi_rst_n       (i_axi_rst_n),
+      .i_axi_rst_copy_n  (i_axi_rst_copy_n),
       .i_cfg             (i_cfg),
       .i_if_cfg          (i_if_cfg),
       .i_if_clear        (i_if_clear),
@@ -915,7 +919,7 @@ module nsn_kon
       .i_kon_quiet       (((state_r == KON_IDLE) || (state_r == KON_DONE)) && !fence_ack
                           && !need_load),
       .i_rep_lost        (need_load),
-      .i_rep_rst_n       (i_rep_rst_n),
+      .i_rep_rst_copy_n  (i_rep_rst_copy_n),
       .o_rep_reload      (if_rep_reload),
       .i_start_req       (start_req),
       .i_abort           (if_abort),
@@ -926,6 +930,7 @@ module nsn_kon
       .i_desc_err        (i_desc_err),
       .i_desc_ded        (i_desc_ded),
       .i_stream_ded      (i_stream_ded),
+      .i_dec_idle        (i_dec_idle),
       .o_seq_start       (if_seq_start),
       .o_seq_resume      (o_seq_resume),
       .o_seq_abort       (if_seq_abort),

@@ -79,7 +79,8 @@ module nsn_kon_rep
     input  logic                i_load_done,
     input  logic                i_load_ded,
     input  logic                i_loaded,
-    input  logic                i_rep_rst_n      // synchronized repair reset
+    input  logic                i_rep_rst_n,     // synchronized repair reset
+    input  logic                i_rep_rst_copy_n // repair reset, changes at edges only
 );
 
   // ==========================================================================
@@ -265,7 +266,7 @@ module nsn_kon_rep
   // of a load command sets the flag without the fused repair. Any other
   // load of the manager's own meets it, and so does the setup load of an
   // MBIST phase, which follows REP_SRC.
-  assign rep_rst_rise  = i_rep_rst_n && !rep_rst_prev_r;
+  assign rep_rst_rise  = i_rep_rst_copy_n && !rep_rst_prev_r;
   assign fuse_end      = (load_end && (load_kind_r != LOAD_CMD))
                          || ((state_r == KON_MBIST) && i_phase_done
                              && (rep_src_value(i_mb_cfg.rep_src) != REP_SRC_CURRENT));
@@ -304,7 +305,7 @@ module nsn_kon_rep
       lost_end_r     <= 1'b0;
     end else begin
       loaded_prev_r  <= i_loaded;
-      rep_rst_prev_r <= i_rep_rst_n;
+      rep_rst_prev_r <= i_rep_rst_copy_n;
       load_start_r   <= load_go;
       giveup_r       <= giveup_evt;
 

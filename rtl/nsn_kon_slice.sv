@@ -9,7 +9,7 @@ module nsn_kon_slice
 ) (
     input logic i_clk,
     input logic i_rst_n,  // synchronized block reset
-    input logic i_axi_rst_n,  // synchronized fence reset
+    input logic i_axi_rst_copy_n,  // fence reset, changes at edges only
     // few record fields are used here; slice length and save divide go
     // to the sequencer
     /* verilator lint_off UNUSEDSIGNAL */
@@ -27,7 +27,7 @@ module nsn_kon_slice
     input logic i_start_req,  // start event of any source
     input logic i_abort,  // pulse, safety manager or APB abort
     input logic i_rep_lost,  // repair flag clear, the session ends with fail
-    input logic i_rep_rst_n,  // synchronized repair reset
+    input logic i_rep_rst_copy_n,  // repair reset, changes at edges only
     output logic o_rep_reload,  // pulse, slice ended in reset for a repair load
     output logic o_soft_restart,  // the next cycle starts the slice's patterns
     // nsn_gld
@@ -37,6 +37,7 @@ module nsn_kon_slice
     input logic i_desc_err,
     input logic i_desc_ded,
     input logic i_stream_ded,
+    input logic i_dec_idle,  // every taken OTP response is checked
     // nsn_seq
     output logic o_seq_start,
     output logic o_seq_resume,
@@ -207,7 +208,7 @@ module nsn_kon_slice
   assign active_nxt   = (state_nxt != IF_OFF) && (state_nxt != IF_END);
   assign period_due   = (period_left_r == '0);
   assign wait_over    = (wait_left_r == '0);
-  assign axi_hit      = axi_hit_r || !i_axi_rst_n;
+  assign axi_hit      = axi_hit_r || !i_axi_rst_copy_n;
   assign abort_any    = i_abort || abort_pend_r;
 
   // A record read between slices ends the session before the next token
@@ -234,7 +235,7 @@ module nsn_kon_slice
   // resume two edges after the clock stop falls. Taking the reset as well as
   // the flag, up to the first cycle after the decision, therefore catches
   // every fall before the first partition clock edge.
-  assign rep_gone    = i_rep_lost || !i_rep_rst_n;
+  assign rep_gone    = i_rep_lost || !i_rep_rst_copy_n;
   assign resume_lost = (state_r == IF_RESUME) && stop_q_r && rep_gone;
 
   // Pass and fail come from opposite forms of the same conditions, as on the
@@ -433,7 +434,7 @@ module nsn_kon_slice
                           ? '0 : WDOG_W'(i_cfg.part_rst_cycles) - WDOG_W'(1);
         end else begin
           o_fence_open = 1'b1;
-          if (i_axi_rst_n) begin
+          if (i_axi_rst_copy_n) begin
             finish      = 1'b1;
             finish_kind = skip_r;
           end
@@ -450,7 +451,7 @@ module nsn_kon_slice
           reload_now  = 1'b1;
         end else if (wait_over) begin
           o_fence_open = 1'b1;
-          if (i_axi_rst_n) begin
+          if (i_axi_rst_copy_n) begin
             finish      = 1'b1;
             finish_kind = FIN_DONE;
           end
@@ -549,7 +550,7 @@ module nsn_kon_slice
       skip_r      <= skip_nxt;
       reload_r    <= reload_now;
       if (slice_go) begin
-        axi_hit_r <= !i_axi_rst_n;
+        axi_hit_r <= !i_axi_rst_copy_n;
       end else if (state_r inside {IF_TOKEN, IF_DRAIN}) begin
         axi_hit_r <= axi_hit;
       end
@@ -876,7 +877,7 @@ module nsn_kon_slice
     if (!i_rst_n || slice_go) begin
       own_r <= '0;
     end else if ((state_r inside {IF_STOP, IF_SETTLE, IF_DECIDE})
-                 || ((state_r == IF_RESUME) && i_axi_rst_n)
+                 || ((state_r == IF_RESUME) && i_axi_rst_copy_n)
                  || ((state_r == IF_DRAIN) && i_fence_ack)
                  || ((state_r == IF_RUN) && i_seq_slice_done)) begin
       own_r <= own_r + 8'd1;

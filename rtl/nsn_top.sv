@@ -252,6 +252,22 @@ module nsn_top
 
   assign o_rep_rst_n = rep_rst_n;
 
+  // The synchronized fence and repair resets assert between i_clk edges.
+  // Units of the block's own domain decide on these copies, which change
+  // only at an edge; the collars and the fence keep the resets themselves.
+  logic axi_rst_copy_n;
+  logic rep_rst_copy_n;
+
+  nsn_sync #(
+      .WIDTH    (2),
+      .RESET_VAL(1'b1)
+  ) u_rst_copy (
+      .i_clk  (i_clk),
+      .i_rst_n(1'b1),
+      .i_d    ({axi_rst_n, rep_rst_n}),
+      .o_q    ({axi_rst_copy_n, rep_rst_copy_n})
+  );
+
   nsn_sync #(
       .WIDTH(4)
   ) u_in_sync (
@@ -297,6 +313,7 @@ module nsn_top
   logic                         desc_err;
   logic                         desc_ded;
   logic                         stream_ded;
+  logic                         dec_idle;
 
   logic                         seq_start;
   logic                         seq_abort;
@@ -566,6 +583,7 @@ module nsn_top
       .i_clk           (i_clk),
       .i_rst_n         (rst_n),
       .i_axi_rst_n     (axi_rst_n),
+      .i_axi_rst_copy_n(axi_rst_copy_n),
       .i_cfg           (cfg),
       .i_start_wdog    (start_wdog),
       .i_run_wdog      (run_wdog),
@@ -585,6 +603,7 @@ module nsn_top
       .i_desc_err      (desc_err),
       .i_desc_ded      (desc_ded),
       .i_stream_ded    (stream_ded),
+      .i_dec_idle      (dec_idle),
       .o_seq_start     (seq_start),
       .o_seq_abort     (seq_abort),
       .o_div           (div_eff),
@@ -655,6 +674,7 @@ module nsn_top
       .o_cmd_dropped     (cmd_dropped),
       .i_loaded          (rep_loaded),
       .i_rep_rst_n       (rep_rst_n),
+      .i_rep_rst_copy_n  (rep_rst_copy_n),
       .i_chain_busy      (chain_busy),
       .i_part_awid     (i_part_awid),
       .i_part_awaddr   (i_part_awaddr),
@@ -756,6 +776,7 @@ module nsn_top
       .o_desc_err     (desc_err),
       .o_desc_ded     (desc_ded),
       .o_stream_ded   (stream_ded),
+      .o_dec_idle     (dec_idle),
       .i_cfg          (cfg),
       .o_cfg_we       (desc_we),
       .o_cfg          (desc_cfg),
@@ -923,6 +944,7 @@ module nsn_top
       .i_tester_si   (tester_si_r),
       .i_mask_code_lo(mask_code_lo),
       .i_mask_code_hi(mask_code_hi),
+      .i_stream_ded  (stream_ded),
       .o_beat_valid  (beat_valid),
       .o_beat        (beat),
       .o_tester_so   (o_tester_so),

@@ -136,6 +136,7 @@ module gld_order
       .o_desc_err     (),
       .o_desc_ded     (),
       .o_stream_ded   (),
+      .o_dec_idle(),
       .i_cfg          (cfg),
       .o_cfg_we       (),
       .o_cfg          (),

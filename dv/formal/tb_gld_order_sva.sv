@@ -88,6 +88,7 @@ module tb_gld_order_sva;
       .o_desc_err     (),
       .o_desc_ded     (),
       .o_stream_ded   (),
+      .o_dec_idle(),
       .i_cfg          (cfg),
       .o_cfg_we       (),
       .o_cfg          (),

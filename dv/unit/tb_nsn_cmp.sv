@@ -82,6 +82,7 @@ module tb_nsn_cmp;
       .i_tester_si   (tester_si),
       .i_mask_code_lo(mask_code_lo),
       .i_mask_code_hi(mask_code_hi),
+      .i_stream_ded  (1'b0),
       .o_beat_valid  (beat_valid),
       .o_beat        (beat),
       .o_tester_so   (tester_so),

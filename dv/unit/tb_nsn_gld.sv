@@ -116,6 +116,7 @@ module tb_nsn_gld;
       .o_desc_err        (desc_err),
       .o_desc_ded        (desc_ded),
       .o_stream_ded      (stream_ded),
+      .o_dec_idle(),
       .i_cfg             (cfg_in_force),
       .o_cfg_we          (cfg_we),
       .o_cfg             (cfg),
