@@ -82,6 +82,11 @@ module nsn_kon_slice
   // enough for a save and a restore at N = 8 and a capture window, is
   // left behind and the slice fails with a partition reset.
   localparam int unsigned FORCE_CYCLES = 16 * SAVE_DEPTH + 1024;
+  // The clock stop of a passing slice is kept this many cycles after the
+  // decision, because the repair reset copy lags the synchronized reset by
+  // two edges. A reset in the cycle after the decision is then seen while
+  // the partition still has its reset ahead of its first clock edge.
+  localparam int unsigned RESUME_HOLD = 2;
 
   typedef enum logic [3:0] {
     IF_OFF    = 4'd0,
@@ -124,6 +129,7 @@ module nsn_kon_slice
   logic                     wdog_exp;
   logic                     axi_hit_r;
   logic                     axi_hit;
+  logic                     ack_held_r;
 
   logic                     start_pulse_r;
   logic                     start_pulse_nxt;
@@ -163,6 +169,8 @@ module nsn_kon_slice
   logic                     decide_write;
   logic                     rep_gone;
   logic                     resume_lost;
+  logic                     decide_now;
+  logic                     resume_release;
 
   logic                     pwr_req_r;
   logic                     pwr_req_nxt;
@@ -231,12 +239,19 @@ module nsn_kon_slice
   // ==========================================================================
   // Slice decision
   // ==========================================================================
-  // The repair flag falls one edge after the repair reset, and the clocks
-  // resume two edges after the clock stop falls. Taking the reset as well as
-  // the flag, up to the first cycle after the decision, therefore catches
-  // every fall before the first partition clock edge.
-  assign rep_gone    = i_rep_lost || !i_rep_rst_copy_n;
-  assign resume_lost = (state_r == IF_RESUME) && stop_q_r && rep_gone;
+  // The repair flag falls one edge after the repair reset and its copy two
+  // edges after it, and the clocks resume two edges after the clock stop
+  // falls. Taking both up to the first cycle after the release therefore
+  // catches every reset up to the first cycle after the decision before the
+  // first partition clock edge.
+  assign rep_gone       = i_rep_lost || !i_rep_rst_copy_n;
+  assign resume_lost    = (state_r == IF_RESUME) && stop_q_r && rep_gone;
+  assign resume_release = (state_r == IF_RESUME) && clk_stop_r && wait_over && !resume_lost;
+
+  // A completed slice is decided only once every OTP response taken so far
+  // has reached the double-bit flag.
+  assign decide_now     = (state_r == IF_DECIDE)
+                          && (rep_gone || (skip_r != FIN_DONE) || i_dec_idle);
 
   // Pass and fail come from opposite forms of the same conditions, as on the
   // key-on rails.
@@ -309,7 +324,7 @@ module nsn_kon_slice
           if (!start_pulse_r && i_desc_done) begin
             state_nxt = IF_CHECK;
           end
-        end else if (period_due && i_kon_quiet) begin
+        end else if (period_due && i_kon_quiet && i_dec_idle) begin
           state_nxt     = IF_TOKEN;
           slice_go      = 1'b1;
           wait_left_nxt = i_if_cfg.token_limit;
@@ -349,7 +364,10 @@ module nsn_kon_slice
 
       // A fence reset before the acknowledge leaves the partition waiting
       // for responses that never come, so the fence is handed to the key-on
-      // manager, which resets the partition and reopens it.
+      // manager, which resets the partition and reopens it. The fence
+      // acknowledges one edge after its own reset and the copy shows the
+      // reset one edge later, so an acknowledge counts only once it has
+      // been seen for two cycles with the copy high.
       IF_DRAIN: begin
         o_fence_close = 1'b1;
         if (axi_hit) begin
@@ -357,7 +375,9 @@ module nsn_kon_slice
           finish_kind = FIN_MISS;
           recover     = 1'b1;
         end else if (i_fence_ack) begin
-          state_nxt = IF_STOP;
+          if (ack_held_r) begin
+            state_nxt = IF_STOP;
+          end
         end else if (abort_any || wdog_exp || wait_over) begin
           o_fence_open = 1'b1;
           finish       = 1'b1;
@@ -410,9 +430,10 @@ module nsn_kon_slice
       // A lost repair fails even a skipped slice, because the partition
       // must not run on cleared repair registers.
       IF_DECIDE: begin
-        if (!rep_gone && ((skip_r != FIN_DONE) || slice_pass)) begin
-          state_nxt = IF_RESUME;
-        end else begin
+        if (decide_now && !rep_gone && ((skip_r != FIN_DONE) || slice_pass)) begin
+          state_nxt     = IF_RESUME;
+          wait_left_nxt = WDOG_W'(RESUME_HOLD - 1);
+        end else if (decide_now) begin
           state_nxt     = IF_PRST;
           skip_nxt      = FIN_DONE;
           wait_left_nxt = (i_cfg.part_rst_cycles == '0) ? WDOG_W'(1)
@@ -420,21 +441,21 @@ module nsn_kon_slice
         end
       end
 
-      // A repair lost in the first cycle after the decision fails the slice
-      // with the fence still closed, and the reset reaches the partition
-      // before its first clock edge. The hold is one cycle shorter, so the
-      // slice ends when one failing at the decision would and the partition
-      // sees no fewer reset edges. A fence still in reset ignores the open,
-      // so it is repeated.
+      // The clocks stay stopped for the hold, then resume. A repair lost up
+      // to the first cycle after the release fails the slice with the fence
+      // still closed, and the reset reaches the partition before its first
+      // clock edge. A fence still in reset ignores the open, so it is
+      // repeated. A completed slice ends only with the decoder idle, so a
+      // response taken before its end is seen before a session wrap.
       IF_RESUME: begin
         if (resume_lost) begin
           state_nxt     = IF_PRST;
           skip_nxt      = FIN_DONE;
-          wait_left_nxt = (i_cfg.part_rst_cycles == '0)
-                          ? '0 : WDOG_W'(i_cfg.part_rst_cycles) - WDOG_W'(1);
-        end else begin
+          wait_left_nxt = (i_cfg.part_rst_cycles == '0) ? WDOG_W'(1)
+                                                         : WDOG_W'(i_cfg.part_rst_cycles);
+        end else if (!clk_stop_r) begin
           o_fence_open = 1'b1;
-          if (i_axi_rst_copy_n) begin
+          if (i_axi_rst_copy_n && (i_dec_idle || (skip_r != FIN_DONE))) begin
             finish      = 1'b1;
             finish_kind = skip_r;
           end
@@ -521,8 +542,10 @@ module nsn_kon_slice
     end
 
     // A lost repair ends the session with fail outside a slice, or at the
-    // end of the slice in progress, so the key-on manager can reload it.
-    if (i_rep_lost && (finish || (state_r inside {IF_FETCH, IF_CHECK, IF_WAIT, IF_TOKEN}))) begin
+    // end of the slice in progress, so the key-on manager can reload it. An
+    // enable still waiting for the key-on manager ends the same way.
+    if (i_rep_lost && (finish || (state_r inside {IF_FETCH, IF_CHECK, IF_WAIT, IF_TOKEN})
+                       || ((state_r == IF_OFF) && enabled))) begin
       end_now    = 1'b1;
       end_hw     = 1'b1;
       end_fail   = 1'b1;
@@ -543,12 +566,14 @@ module nsn_kon_slice
       wait_left_r <= '0;
       skip_r      <= FIN_DONE;
       axi_hit_r   <= 1'b0;
+      ack_held_r  <= 1'b0;
       reload_r    <= 1'b0;
     end else begin
       state_r     <= state_nxt;
       wait_left_r <= wait_left_nxt;
       skip_r      <= skip_nxt;
       reload_r    <= reload_now;
+      ack_held_r  <= (state_r == IF_DRAIN) && i_fence_ack && !axi_hit;
       if (slice_go) begin
         axi_hit_r <= !i_axi_rst_copy_n;
       end else if (state_r inside {IF_TOKEN, IF_DRAIN}) begin
@@ -586,8 +611,7 @@ module nsn_kon_slice
   // Slice flags
   // ==========================================================================
   assign start_pulse_nxt = ((state_r == IF_OFF) && (state_nxt == IF_FETCH)) || wrap_now;
-  assign decide_write    = ((state_r == IF_DECIDE) && ((skip_r == FIN_DONE) || rep_gone))
-                           || resume_lost;
+  assign decide_write    = (decide_now && ((skip_r == FIN_DONE) || rep_gone)) || resume_lost;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -663,11 +687,12 @@ module nsn_kon_slice
                                             IF_SETTLE, IF_DECIDE, IF_RESUME, IF_PRST};
 
   // The request rises only with the grant low, as for a key-on run. Shift
-  // power is over once the clocks run again, so a fence held in reset is
-  // waited for without the token, which falls at the edge it would fall
-  // at with the fence out of reset. A repair lost after the decision finds
-  // the token already released, and it stays so in the partition reset.
-  assign fence_wait    = (state_r == IF_RESUME)
+  // power is over once the clock stop is released, so a fence held in
+  // reset is waited for without the token, which falls at the edge it would
+  // fall at with the fence out of reset. A repair lost after the release
+  // finds the token already released, and it stays so in the partition
+  // reset.
+  assign fence_wait    = ((state_r == IF_RESUME) && !clk_stop_r)
                          || ((state_r == IF_PRST) && (wait_over || !pwr_req_r));
   assign pwr_req_nxt   = ((state_nxt == IF_TOKEN) && (pwr_req_r || !i_pwr_gnt))
                          || (in_slice_nxt && (state_nxt != IF_TOKEN) && !fence_wait);
@@ -689,7 +714,7 @@ module nsn_kon_slice
     if ((state_r == IF_SETTLE) && (state_nxt == IF_DECIDE)) begin
       test_mode_nxt = 1'b0;
     end
-    if ((state_r == IF_DECIDE) && (state_nxt == IF_RESUME)) begin
+    if (resume_release) begin
       clk_stop_nxt = 1'b0;
       se_off_nxt   = 1'b0;
     end
@@ -869,15 +894,15 @@ module nsn_kon_slice
 `ifndef SYNTHESIS
   // Cycles of a passing slice spent here rather than in the sequencer: from
   // the acknowledge to the sequencer start, and from the slice done to the
-  // fence opening, less a wait for the fence reset. The entry takes 2 and
-  // the exit post_settle (0 as 1) + 3.
+  // fence opening, less the waits for the decoder and the fence reset. The
+  // entry takes 4 and the exit post_settle (0 as 1) + 3 + RESUME_HOLD.
   logic [7:0] own_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || slice_go) begin
       own_r <= '0;
-    end else if ((state_r inside {IF_STOP, IF_SETTLE, IF_DECIDE})
-                 || ((state_r == IF_RESUME) && i_axi_rst_copy_n)
+    end else if ((state_r inside {IF_STOP, IF_SETTLE}) || decide_now
+                 || ((state_r == IF_RESUME) && stop_q_r)
                  || ((state_r == IF_DRAIN) && i_fence_ack)
                  || ((state_r == IF_RUN) && i_seq_slice_done)) begin
       own_r <= own_r + 8'd1;
@@ -886,7 +911,7 @@ module nsn_kon_slice
 
   a_own_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    done_slice && slice_pass_r |-> own_r <= 8'd2 + 8'd15 + 8'd3);
+    done_slice && slice_pass_r |-> own_r <= 8'd4 + 8'd15 + 8'd3 + 8'(RESUME_HOLD));
 
   // entry: acknowledge, then clocks stop, then test mode and the start
   a_stop_acked :
@@ -970,6 +995,31 @@ module nsn_kon_slice
   // a record error between slices: no token request, session over
   a_ded_between_ends :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ded_between |=> !active && !pwr_req_r);
+
+  // double-bit flag read only with every taken response checked
+  a_token_decoded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slice_go |-> i_dec_idle && !i_stream_ded);
+
+  a_decide_decoded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    decide_write && (skip_r == FIN_DONE) && !rep_gone |-> i_dec_idle);
+
+  a_wrap_decoded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wrap_now |-> i_dec_idle && !i_stream_ded);
+
+  // resume: clocks held after the decision, repair reset copy seen high
+  a_resume_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $fell(clk_stop_r) && !part_rst_r |-> $past(state_r == IF_RESUME, RESUME_HOLD));
+
+  a_resume_repaired :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $fell(clk_stop_r) && !part_rst_r |-> $past(i_rep_rst_copy_n && !i_rep_lost));
+
+  // an enable waiting for the key-on manager ends on a lost repair
+  a_rep_lost_enabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == IF_OFF) && enabled && i_rep_lost |=> state_r == IF_END);
 
   // rails
   a_rails_differ :

@@ -52,6 +52,7 @@ module tb_nsn_kon;
   logic                      desc_err;
   logic                      desc_ded;
   logic                      stream_ded;
+  logic                      dec_idle;
   logic                      seq_start;
   logic                      seq_abort;
   div_e                      div;
@@ -168,13 +169,28 @@ module tb_nsn_kon;
       .o_q    ({pwr_good, sm_start, sm_abort, pwr_gnt})
   );
 
+  // Reset copies as the top level takes them: two flops on i_clk with no
+  // reset, so the managers see a reset fall two edges late and only at an
+  // edge.
+  logic axi_rst_meta_n;
+  logic axi_rst_copy_n;
+  logic rep_rst_meta_n;
+  logic rep_rst_copy_n;
+
+  always @(posedge clk) begin
+    axi_rst_meta_n <= axi_rst_n;
+    axi_rst_copy_n <= axi_rst_meta_n;
+    rep_rst_meta_n <= rep_rst_n;
+    rep_rst_copy_n <= rep_rst_meta_n;
+  end
+
   nsn_kon #(
       .SAVE_DEPTH(SAVE_DEPTH)
   ) u_dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_axi_rst_n     (axi_rst_n),
-      .i_axi_rst_copy_n(axi_rst_n),
+      .i_axi_rst_copy_n(axi_rst_copy_n),
       .i_cfg           (cfg),
       .i_start_wdog    (start_wdog),
       .i_run_wdog      (run_wdog),
@@ -194,7 +210,7 @@ module tb_nsn_kon;
       .i_desc_err      (desc_err),
       .i_desc_ded      (desc_ded),
       .i_stream_ded    (stream_ded),
-      .i_dec_idle(1'b1),
+      .i_dec_idle      (dec_idle),
       .o_seq_start     (seq_start),
       .o_seq_abort     (seq_abort),
       .o_div           (div),
@@ -262,7 +278,7 @@ module tb_nsn_kon;
       .i_load_ded        (1'b0),
       .i_loaded          (loaded),
       .i_rep_rst_n       (rep_rst_n),
-      .i_rep_rst_copy_n(rep_rst_n),
+      .i_rep_rst_copy_n  (rep_rst_copy_n),
       .o_read_start      (),
       .o_run_busy        (run_busy),
       .i_chain_busy      (1'b0),
@@ -813,8 +829,14 @@ module tb_nsn_kon;
   bit          repaired;
   int unsigned other_loads;
   bit          rep_watch;
+  bit          rep_cleared;  // repair reset seen since the last load
+  bit          flag_hold;  // keeps the flag up through a repair reset
+  bit          load_expected;  // a load outside a slice that a case asks for
 
   initial begin
+    rep_cleared   = 1'b0;
+    flag_hold     = 1'b0;
+    load_expected = 1'b0;
     loaded       = 1'b1;
     load_busy    = 1'b0;
     loads        = 0;
@@ -828,7 +850,10 @@ module tb_nsn_kon;
   always @(negedge clk) begin
     load_done <= 1'b0;
     if (!rep_rst_n) begin
-      loaded = 1'b0;
+      rep_cleared = 1'b1;
+      if (!flag_hold) begin
+        loaded = 1'b0;
+      end
     end
     if (!rst_n) begin
       load_busy = 1'b0;
@@ -837,7 +862,7 @@ module tb_nsn_kon;
       load_left    = LOAD_CYCLES;
       t_load_start = int'(cycles);
       loads++;
-      if (repaired && !rep_watch) begin
+      if (repaired && !rep_watch && !load_expected) begin
         other_loads++;
       end
       if (part_rst_n || !u_dut.fence_ack || clk_stop || test_mode) begin
@@ -850,6 +875,7 @@ module tb_nsn_kon;
       if (load_left == 0) begin
         load_busy   = 1'b0;
         loaded      = rep_rst_n;
+        rep_cleared = !rep_rst_n;
         repaired    = 1'b1;
         t_load_done = int'(cycles);
         load_done <= 1'b1;
@@ -876,7 +902,7 @@ module tb_nsn_kon;
   always @(negedge clk) begin
     #3;
     if (rst_n && rep_watch) begin
-      if (!loaded && part_rst_n && part_clk_en) begin
+      if ((!loaded || rep_cleared) && part_rst_n && part_clk_en) begin
         fail("partition runs with its repair cleared");
       end
       if (!part_rst_n && t_rst_dn < 0) begin
@@ -1195,6 +1221,7 @@ module tb_nsn_kon;
     stale_ded     = 1'b0;
     hold_read     = 1'b0;
     stream_ded    = 1'b0;
+    dec_idle      = 1'b1;
     golden_en     = 1'b1;
     start_wdog    = 32'd4_000;
     run_wdog      = 32'd9_000;
@@ -1664,6 +1691,17 @@ module tb_nsn_kon;
     if (k > 2) begin
       fail($sformatf("fence opened %0d cycles after its reset", k));
     end
+
+    // The slice ends when the copy of the fence reset has risen, two edges
+    // after the fence opens.
+    k = 0;
+    while (if_status.in_slice && k < 10) begin
+      step();
+      k++;
+    end
+    if (k > 2) begin
+      fail($sformatf("slice ended %0d cycles after the fence opened", k));
+    end
     wait_record();
     if (toggles != 1 || if_status.slices != 1 || !part_rst_n) begin
       fail({"slice not ended after the fence reset: ", stamps()});
@@ -1691,8 +1729,11 @@ module tb_nsn_kon;
   localparam int unsigned REP_AT_DECIDE     = 4;
   localparam int unsigned REP_AT_PRST       = 5;
   localparam int unsigned REP_AT_DECIDE_RST = 6;
-  localparam int unsigned REP_AT_RESUME     = 7;
-  localparam int unsigned REP_AT_RESUME_RST = 8;
+  localparam int unsigned REP_AT_HOLD       = 7;
+  localparam int unsigned REP_AT_HOLD_RST   = 8;
+  localparam int unsigned REP_AT_HOLD_COPY  = 9;
+  localparam int unsigned REP_AT_LAST_RST   = 10;
+  localparam int unsigned REP_AT_RELEASE    = 11;
 
   task automatic rep_lost_case(int unsigned at, string name);
     int unsigned k;
@@ -1701,6 +1742,7 @@ module tb_nsn_kon;
     bit          tm_d;
     bit          stop_d;
     bit          lag;
+    int          after;
     begin_if_case({"in-field: repair lost ", name});
     if (at == REP_AT_PRST) begin
       ifm_fail_slice = 0;
@@ -1716,19 +1758,28 @@ module tb_nsn_kon;
     hit    = 1'b0;
     tm_d   = 1'b0;
     stop_d = 1'b0;
+    after  = -1;
     k      = 0;
     while (!hit && k < 5_000) begin
       step();
       #4;
+      if (tm_d && !test_mode) begin
+        after = 0;
+      end else if (after >= 0) begin
+        after++;
+      end
       unique case (at)
         REP_AT_STOP:       hit = clk_stop && !test_mode && !seq_save_started;
         REP_AT_SAVE:       hit = seq_save_started && (ifm_state == IFM_SAVE);
         REP_AT_PAT:        hit = (ifm_state == IFM_PAT) && (ifm_edges == 2);
         REP_AT_RESTORE:    hit = (ifm_state == IFM_RESTORE) && (ifm_edges == 1);
-        REP_AT_DECIDE:     hit = tm_d && !test_mode && clk_stop;
-        REP_AT_DECIDE_RST: hit = tm_d && !test_mode && clk_stop;
-        REP_AT_RESUME:     hit = stop_d && !clk_stop && !test_mode;
-        REP_AT_RESUME_RST: hit = stop_d && !clk_stop && !test_mode;
+        REP_AT_DECIDE:     hit = (after == 0) && clk_stop;
+        REP_AT_DECIDE_RST: hit = (after == 0) && clk_stop;
+        REP_AT_HOLD:       hit = (after == 1) && clk_stop;
+        REP_AT_HOLD_RST:   hit = (after == 1) && clk_stop;
+        REP_AT_HOLD_COPY:  hit = (after == 1) && clk_stop;
+        REP_AT_LAST_RST:   hit = (after == 2) && clk_stop;
+        REP_AT_RELEASE:    hit = (after == 3) && stop_d && !clk_stop && !test_mode;
         default:           hit = !part_rst_n && !clk_stop && if_status.in_slice;
       endcase
       tm_d   = test_mode;
@@ -1740,14 +1791,24 @@ module tb_nsn_kon;
     end
 
     // As in the repair chain, the flag can fall one edge after the reset.
-    lag       = (at == REP_AT_DECIDE_RST) || (at == REP_AT_RESUME_RST);
+    // With the flag held past the copy's delay, only the copy of the reset
+    // shows the loss.
+    lag       = (at == REP_AT_DECIDE_RST) || (at == REP_AT_HOLD_RST) || (at == REP_AT_LAST_RST);
     rep_rst_n = 1'b0;
-    if (!lag) begin
+    if (at == REP_AT_HOLD_COPY) begin
+      flag_hold = 1'b1;
+    end else if (!lag) begin
       loaded = 1'b0;
     end
     t_rep_fall = int'(cycles) + int'(lag);
     step(2);
     rep_rst_n = 1'b1;
+    if (at == REP_AT_HOLD_COPY) begin
+      step();
+      loaded     = 1'b0;
+      flag_hold  = 1'b0;
+      t_rep_fall = int'(cycles);
+    end
 
     wait_if_end();
     k = 0;
@@ -1790,6 +1851,8 @@ module tb_nsn_kon;
   // ==========================================================================
   int unsigned count_before;
   int unsigned bound;
+  int unsigned loads_at_enable;
+  int unsigned fetch_at_enable;
   int          t_grant;
   localparam logic [31:0] NORMAL_PATH = 32'h0012_3456;
 
@@ -2426,6 +2489,69 @@ module tb_nsn_kon;
     expect_left_alone("stream DED after the decision", 2 * if_cfg.period);
     stream_ded = 1'b0;
 
+    // A response taken up to two cycles before the token request would rise
+    // is still in the decoder then. The request waits for it, and its
+    // double-bit error ends the session with the partition untouched.
+    for (int lead = 0; lead < 3; lead++) begin
+      begin_if_case($sformatf("in-field: stream DED taken %0d cycles before the token request",
+                              lead));
+      enable_if();
+      wait_slices(1);
+      expect_pass_slice();
+      bound = 0;
+      while (!(u_dut.u_slice.state_r == 4'd3 && u_dut.u_slice.period_left_r == WDOG_W'(lead))
+             && bound < 2_000) begin
+        step();
+        bound++;
+      end
+      if (pwr_req || if_status.in_slice || bound >= 2_000) begin
+        fail("decoder case: period wait not found");
+      end
+      dec_idle = 1'b0;
+      step(3);
+      dec_idle   = 1'b1;
+      stream_ded = 1'b1;
+      step(4);
+      expect_if_end(RSN_STREAM_DED, 1'b1, 1'b1);
+      expect_left_alone("stream DED in the decoder", 2 * if_cfg.period);
+      if (slices_seen != 1 || if_status.slices != 1 || !if_status.last_pass || toggles != 1) begin
+        fail($sformatf("stream DED in the decoder: %0d token requests, %0d slices",
+                       slices_seen, if_status.slices));
+      end
+      stream_ded = 1'b0;
+    end
+
+    // A response taken before the decision and still in the decoder holds
+    // the decision with the clocks stopped, and its error fails the slice.
+    begin_if_case("in-field: stream DED taken before the decision");
+    enable_if();
+    wait_go();
+    bound = 0;
+    while (u_dut.u_slice.state_r != 4'd9 && bound < 5_000) begin
+      step();
+      bound++;
+    end
+    dec_idle = 1'b0;
+    bound    = 0;
+    while (test_mode && bound < 100) begin
+      step();
+      bound++;
+    end
+    step(2);
+    if (!clk_stop || test_mode || !u_dut.fence_ack || t_resume >= 0) begin
+      fail({"decision not held for the decoder: ", stamps()});
+    end
+    dec_idle   = 1'b1;
+    stream_ded = 1'b1;
+    wait_if_end();
+    expect_fail_slice(6);
+    expect_if_end(RSN_STREAM_DED, 1'b1, 1'b1);
+    if (if_status.slices != 1 || if_status.last_pass || toggles != 1) begin
+      fail($sformatf("stream DED before the decision: pass %0b slices %0d toggles %0d",
+                     if_status.last_pass, if_status.slices, toggles));
+    end
+    stream_ded = 1'b0;
+
     begin_if_case("in-field: token limit and miss limit");
     gnt_mode           = GNT_NEVER;
     if_cfg.token_limit = 32'd50;
@@ -2603,7 +2729,7 @@ module tb_nsn_kon;
       fail("drain acknowledge not seen");
     end
     abort_now(1'b0);
-    expect_abort_within("with the drain acknowledge", 1'b0, 5);
+    expect_abort_within("with the drain acknowledge", 1'b0, 8);
     wait_if_end();
     expect_skip(1'b1);
     expect_if_end(RSN_ABORT, 1'b0, 1'b1);
@@ -2619,7 +2745,7 @@ module tb_nsn_kon;
       fail("clock stop case: test mode already high");
     end
     abort_now(1'b0);
-    expect_abort_within("with the clocks stopped", 1'b0, 4);
+    expect_abort_within("with the clocks stopped", 1'b0, 6);
     wait_if_end();
     expect_skip(1'b1);
     expect_if_end(RSN_ABORT, 1'b0, 1'b1);
@@ -2634,7 +2760,7 @@ module tb_nsn_kon;
     wait_slices(1);
     wait_go();
     abort_now(1'b0);
-    expect_abort_within("before the save", 1'b0, 37);
+    expect_abort_within("before the save", 1'b0, 39);
     wait_if_end();
     expect_skip(1'b1);
     expect_if_end(RSN_ABORT, 1'b0, 1'b1);
@@ -2647,7 +2773,7 @@ module tb_nsn_kon;
     wait_slices(1);
     wait_go();
     abort_now(1'b1);
-    expect_abort_within("before the save with the sequencer hung", 1'b1, 37);
+    expect_abort_within("before the save with the sequencer hung", 1'b1, 39);
     wait_if_end();
     expect_skip(1'b1);
     expect_if_end(RSN_ABORT, 1'b0, 1'b1);
@@ -2947,6 +3073,31 @@ module tb_nsn_kon;
       fail($sformatf("partition reset %0d cycles after a block reset in a slice", rst_low_len));
     end
 
+    // An enable that meets a repair load falling due waits for the key-on
+    // manager. The lost repair ends it with REP_LOAD before any session.
+    begin_if_case("in-field: repair lost with the enable");
+    loads_at_enable = loads;
+    fetch_at_enable = fetch_starts;
+    load_expected   = 1'b1;
+    rep_rst_n       = 1'b0;
+    loaded          = 1'b0;
+    en_set_req      = 1'b1;
+    step(2);
+    rep_rst_n = 1'b1;
+    bound     = 0;
+    while (!(loaded && done && part_rst_n && !u_dut.fence_ack) && bound < 2_000) begin
+      step();
+      bound++;
+    end
+    step(2);
+    load_expected = 1'b0;
+    expect_if_end(RSN_REP_LOAD, 1'b1, 1'b1);
+    if (slices_seen != 0 || fetch_starts != fetch_at_enable || loads != loads_at_enable + 1
+        || reason != RSN_REP_LOAD || pass_rail) begin
+      fail($sformatf("repair lost with the enable: %0d requests, %0d loads, reason %s",
+                     slices_seen, loads - loads_at_enable, reason.name()));
+    end
+
     // repair lost in each phase of a slice
     rep_lost_case(REP_AT_STOP, "with the clocks stopped, before the save");
     rep_lost_case(REP_AT_SAVE, "in the save shift");
@@ -2954,8 +3105,11 @@ module tb_nsn_kon;
     rep_lost_case(REP_AT_RESTORE, "in the restore shift");
     rep_lost_case(REP_AT_DECIDE, "in the decision cycle");
     rep_lost_case(REP_AT_DECIDE_RST, "one edge after a repair reset in the decision cycle");
-    rep_lost_case(REP_AT_RESUME, "in the first cycle after the decision");
-    rep_lost_case(REP_AT_RESUME_RST, "one edge after a repair reset in the first cycle after the decision");
+    rep_lost_case(REP_AT_HOLD, "in the first cycle after the decision");
+    rep_lost_case(REP_AT_HOLD_RST, "one edge after a repair reset in the first cycle after the decision");
+    rep_lost_case(REP_AT_HOLD_COPY, "seen by the reset copy alone, reset in the first cycle after the decision");
+    rep_lost_case(REP_AT_LAST_RST, "one edge after a repair reset in the second cycle after the decision");
+    rep_lost_case(REP_AT_RELEASE, "in the first cycle after the clock stop release");
     rep_lost_case(REP_AT_PRST, "in the reset of a failing slice");
 
     begin_case("key-on run after in-field testing");
