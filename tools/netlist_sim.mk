@@ -8,7 +8,6 @@ NETSIM_IF_TEST ?= if_slices_n2
 NETSIM_MB_TEST ?= mb_rep1
 NETSIM_NETLIST ?= $(SYNTH_OUT)/nsn_top_syn.v
 NETSIM_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
-NETSIM_CONTROLS := 39
 
 # The save buffer macros run on the testbench's model, never on the PDK's
 NETSIM_MACROS   = $(ROOT)/rtl/nsn_ram_bank.sv $(TB_DIR)/tb_fakeram.sv
@@ -65,7 +64,9 @@ netlist-keyon: $(NETSIM_NETLIST) $(NETSIM_OUT)/cells.f
 	  +TEST=$(NETSIM_TEST) $(call tb_case_args,$(NETSIM_TEST)) $(TB_ARGS_$(NETSIM_TEST)); \
 	rc=$$?; echo "netlist $(NETSIM_TEST) exit $$rc in $$(( $$(date +%s) - start )) s wall"; exit $$rc
 
-# Reset from x: every control output known from the end of reset on
+# Reset from x: every control output known from the end of reset on. The
+# testbench prints its count of control outputs (CONTROLS n) and one
+# CHECKED line for each, and the run fails without exactly one count line.
 netlist-reset: $(NETSIM_NETLIST) $(NETSIM_OUT)/cells.f
 	@{ echo $(NETSIM_NETLIST); cat $(NETSIM_OUT)/cells.f; \
 	  for f in $(NETSIM_MACROS) $(TB_DIR)/tb_reset_known.sv; do echo $$f; done; } \
@@ -77,8 +78,12 @@ netlist-reset: $(NETSIM_NETLIST) $(NETSIM_OUT)/cells.f
 	seconds=$$(( $$(date +%s) - start )); \
 	grep -E "^(RESULT|NOTE|ERROR)" $(NETSIM_OUT)/reset_known/sim.log; \
 	checked=$$(grep -c "^CHECKED: " $(NETSIM_OUT)/reset_known/sim.log); \
-	if [ $$rc -ne 0 ] || ! grep -qx "PASS reset_known" $(NETSIM_OUT)/reset_known/sim.log || \
-	   [ "$$checked" != "$(NETSIM_CONTROLS)" ]; then \
+	controls=$$(sed -n 's/^CONTROLS \([1-9][0-9]*\)$$/\1/p' $(NETSIM_OUT)/reset_known/sim.log); \
+	if [ "$$(echo "$$controls" | grep -c .)" != 1 ]; then \
 	  tail -20 $(NETSIM_OUT)/reset_known/sim.log; \
-	  echo "FAIL netlist-reset: exit $$rc, $$checked of $(NETSIM_CONTROLS) outputs checked"; exit 1; fi; \
+	  echo "FAIL netlist-reset: exit $$rc, no single CONTROLS line from the testbench"; exit 1; fi; \
+	if [ $$rc -ne 0 ] || ! grep -qx "PASS reset_known" $(NETSIM_OUT)/reset_known/sim.log || \
+	   [ "$$checked" != "$$controls" ]; then \
+	  tail -20 $(NETSIM_OUT)/reset_known/sim.log; \
+	  echo "FAIL netlist-reset: exit $$rc, $$checked of $$controls outputs checked"; exit 1; fi; \
 	echo "PASS netlist-reset: $$checked control outputs known, $$seconds s wall"

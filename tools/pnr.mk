@@ -24,7 +24,8 @@ pnr:
 	for b in $(PNR_BLOCKS); do \
 	  $(MAKE) --no-print-directory pnr-$$b || failed="$$failed pnr-$$b"; \
 	  $(MAKE) --no-print-directory equivalence-$$b || failed="$$failed equivalence-$$b"; \
-	  { cat $(PNR_OUT)/$$b/summary.txt $(PNR_OUT)/$$b/equivalence/result.txt; \
+	  { cat $(PNR_OUT)/$$b/summary.txt $(PNR_OUT)/$$b/equivalence/result.txt \
+	    $(PNR_OUT)/$$b/src/origin.txt; \
 	    echo; } >> $(PNR_OUT)/summary.txt 2>/dev/null; \
 	done; \
 	echo "== $(PNR_OUT)/summary.txt"; cat $(PNR_OUT)/summary.txt; \
@@ -37,22 +38,34 @@ equivalence: $(addprefix equivalence-,$(PNR_BLOCKS))
 # ============================================================================
 # The netlist and SDC are put where the flow's synthesis step would leave
 # them, and make is told they are old (-o), so the flow never calls Yosys.
+# The RTL and the SDC are copied to src/ first, with the commit and the
+# files that differ from it in origin.txt. Synthesis, the layout and the
+# equivalence reference all read that copy, because a source saved in the
+# tree while the layout runs would otherwise reach the reference alone and
+# fail the equivalence check.
 $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
 	@test -n "$$FLOW_HOME" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@test -x "$(PNR_EXE)" || { echo "pnr: laypnr not found"; exit 1; }
 	@rm -rf $(PNR_OUT)/$*
 	@mkdir -p $(PNR_OUT)/$*/synth $(call pnr_results,$*)
+	@cd $(ROOT) && for f in $(PNR_FLIST_$*) $$(sed -e 's/#.*//' $(PNR_FLIST_$*)) syn/$*.sdc; do \
+	  mkdir -p $(PNR_OUT)/$*/src/$$(dirname $$f) && cp $$f $(PNR_OUT)/$*/src/$$f || \
+	  { echo "FAIL pnr-$*: cannot copy $$f"; exit 1; }; done
+	@{ echo "commit $$(git -C $(ROOT) rev-parse HEAD)"; \
+	  cd $(ROOT) && git status --porcelain -- $(PNR_FLIST_$*) \
+	    $$(sed -e 's/#.*//' $(PNR_FLIST_$*)) syn/$*.sdc | \
+	    sed 's/^/differs /'; } > $(PNR_OUT)/$*/src/origin.txt
 	@echo "synthesis of $*"
 	@start=$$(date +%s); \
-	$(PNR_SYNTH) $(ROOT)/tools/synth.tcl $(ROOT) $(PNR_OUT)/$*/synth \
-	  $(PNR_CORES) $(ROOT)/$(PNR_FLIST_$*) $* > $(PNR_OUT)/$*/synth/synth.log 2>&1; \
+	$(PNR_SYNTH) $(ROOT)/tools/synth.tcl $(PNR_OUT)/$*/src $(PNR_OUT)/$*/synth \
+	  $(PNR_CORES) $(PNR_OUT)/$*/src/$(PNR_FLIST_$*) $* > $(PNR_OUT)/$*/synth/synth.log 2>&1; \
 	rc=$$?; echo "synthesis $$(( $$(date +%s) - start ))" > $(PNR_OUT)/$*/wall_seconds; \
 	if [ $$rc -ne 0 ]; then tail -30 $(PNR_OUT)/$*/synth/synth.log; \
 	  echo "FAIL pnr-$*: synthesis exit status $$rc"; exit 1; fi
 	@if grep -E "SDC-00[23]\]|OUT-012\]|^ERROR" $(PNR_OUT)/$*/synth/synth.log; then \
 	  echo "FAIL pnr-$*: constraints not applied or barred cells used"; exit 1; fi
 	@cp $(PNR_OUT)/$*/synth/$*_syn.v $(call pnr_results,$*)/1_2_yosys.v
-	@cp $(ROOT)/syn/$*.sdc $(call pnr_results,$*)/1_2_yosys.sdc
+	@cp $(PNR_OUT)/$*/src/syn/$*.sdc $(call pnr_results,$*)/1_2_yosys.sdc
 	@echo "layout of $* ($(PNR_CORES) cores)"
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory -C $(PNR_OUT)/$*/flow -f $$FLOW_HOME/Makefile \
@@ -96,15 +109,16 @@ comma          := ,
 # With two clocks the pulse guard is off (control_rule), and crossings
 # between i_clk and TCK are left to the synchronizer review.
 $(addprefix equivalence-,$(PNR_BLOCKS)): equivalence-%:
-	@test -f $(call pnr_results,$*)/6_final.v || \
-	  { echo "FAIL equivalence-$*: no routed netlist, run make pnr-$*"; exit 1; }
+	@test -f $(call pnr_results,$*)/6_final.v && test -f $(PNR_OUT)/$*/src/$(PNR_FLIST_$*) || \
+	  { echo "FAIL equivalence-$*: no routed netlist or RTL copy, run make pnr-$*"; exit 1; }
 	@rm -rf $(PNR_OUT)/$*/equivalence
 	@mkdir -p $(PNR_OUT)/$*/equivalence/in
 	@echo "equivalence of the routed $* with its RTL"
 	@start=$$(date +%s); cd $(PNR_OUT)/$*/equivalence; \
+	src=$(PNR_OUT)/$*/src; \
 	$(PNR_SYNTH) ref --top $* $(addprefix --lib ,$(PNR_EQ_LIBS)) --ignore-assertions \
 	  -o in/ref.v --findings in/ref.found \
-	  $(addprefix $(ROOT)/,$(shell sed -e 's/\#.*//' $(PNR_FLIST_$*))) > ref.log 2>&1 || \
+	  $$(sed -e 's/#.*//' -e "s|^ *\([^ ]\)|$$src/\1|" $$src/$(PNR_FLIST_$*)) > ref.log 2>&1 || \
 	  { tail -20 ref.log; echo "FAIL equivalence-$*: no reference"; exit 1; }; \
 	if grep -q "^stop" in/ref.found; then \
 	  grep "^stop" in/ref.found; echo "FAIL equivalence-$*: reference refused"; exit 1; fi; \

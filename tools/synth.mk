@@ -19,11 +19,13 @@ SYNTH_DIR_nsn_top         = $(SYNTH_OUT)
 SYNTH_PARAMS_nsn_top     :=
 SYNTH_UNTIMED_nsn_top    := 4
 SYNTH_UNTIMED_PORT_nsn_top := o_cut_clk
+SYNTH_BUSES_nsn_top      := 2
 SYNTH_FLIST_nsn_mcol     := rtl/nsn_mcol.f
 SYNTH_DIR_nsn_mcol        = $(SYNTH_OUT)/nsn_mcol
 SYNTH_PARAMS_nsn_mcol    := WIDTH=128 DEPTH=1024 COL_MUX=8 SPARE_ROWS=2 SPARE_COLS=2
 SYNTH_UNTIMED_nsn_mcol   := 0
 SYNTH_UNTIMED_PORT_nsn_mcol :=
+SYNTH_BUSES_nsn_mcol     := 0
 
 .PHONY: synth $(addprefix synth-,$(SYNTH_BUILDS))
 
@@ -88,6 +90,13 @@ $(addprefix synth-,$(SYNTH_BUILDS)): synth-%:
 	if [ -z "$$period" ]; then echo "FAIL synth-$*: no period in estimate.rpt"; exit 1; fi; \
 	estimate=$$(sed -n 's/.*\[FLOW-040\] //p' $$out/synth.log); \
 	if [ -z "$$estimate" ]; then echo "FAIL synth-$*: no layout estimate"; exit 1; fi; \
+	test -f $$out/crossings.rpt || { echo "FAIL synth-$*: no crossings.rpt"; exit 1; }; \
+	buses=$$(grep -c "endpoints, worst slack -\?[0-9.]* ps, bound [0-9.]* ps$$" $$out/crossings.rpt || true); \
+	if [ "$$buses" != "$(SYNTH_BUSES_$*)" ] || \
+	   [ "$$(grep -c . $$out/crossings.rpt || true)" != "$$buses" ]; then \
+	  echo "FAIL synth-$*: $$buses bounded buses in crossings.rpt, expected $(SYNTH_BUSES_$*)"; exit 1; fi; \
+	if grep -q "worst slack -" $$out/crossings.rpt; then \
+	  cat $$out/crossings.rpt; echo "FAIL synth-$*: negative slack on a crossing bus"; exit 1; fi; \
 	failing=$$(grep -c "^Endpoint .*, slack -" $$out/failing.rpt || true); \
 	others=$$(grep -v "^Endpoint .*, slack -" $$out/failing.rpt | \
 	  grep -vcix "no path is found" || true); \
@@ -107,6 +116,8 @@ $(addprefix synth-,$(SYNTH_BUILDS)): synth-%:
 	  echo "layout estimate        $$estimate"; \
 	  echo "worst path of each group (slack, start to end):"; \
 	  cat $$out/groups.rpt; \
+	  if [ "$(SYNTH_BUSES_$*)" != 0 ]; then \
+	    echo "crossing buses between i_clk and TCK:"; cat $$out/crossings.rpt; fi; \
 	} > $$out/summary.txt
 	@cat $(SYNTH_DIR_$*)/summary.txt
 	@cat $(SYNTH_DIR_$*)/unit_area.rpt

@@ -228,6 +228,71 @@ foreach {name selection} $groups {
 }
 close $summary
 
+# Each bus between i_clk and TCK under a delay bound of the constraints:
+# one line in crossings.rpt with its endpoint count and worst slack, and the
+# worst path in full in crossing_paths.rpt. The bound is one period of the
+# capturing clock, and a bus whose worst path is not required within a
+# tenth of it is taken as unbounded and stops the run, as does a bus
+# without a path. Names are matched as in the constraints.
+proc bus_cells {path} {
+  set cells {}
+  foreach cell [get_cells -hierarchical *[lindex [split $path ?] end]*] {
+    if {[string match *${path}* [get_full_name $cell]]} {
+      lappend cells $cell
+    }
+  }
+  return $cells
+}
+
+set buses {}
+if {$top eq "nsn_top"} {
+  set buses {
+    "operation bus" u_tap?op_r  u_cdc?op_r clk
+    "response bus"  u_cdc?rsp_r u_tap?dr_r tck
+  }
+}
+set report [open $out/crossings.rpt w]
+file delete $out/crossing_paths.rpt
+foreach {name from to clock} $buses {
+  set bound [get_property [get_clocks $clock] period]
+  set selection [list -from [bus_cells $from] -to [bus_cells $to]]
+  report_checks {*}$selection -path_count 100000 -format end -digits 1 \
+    > $out/crossing_end.tmp
+  set channel [open $out/crossing_end.tmp r]
+  set lines [split [string trim [read $channel]] "\n"]
+  close $channel
+  file delete $out/crossing_end.tmp
+  set ends 0
+  set worst ""
+  foreach line $lines {
+    if {[string equal -nocase $line "no path is found"]} {
+      continue
+    }
+    if {![regexp {^Endpoint \S+, slack (-?[0-9.]+), from \S+$} $line -> slack]} {
+      error "synth.tcl: unparsed line '$line' in the $name report"
+    }
+    incr ends
+    if {$worst eq "" || $slack < $worst} {
+      set worst $slack
+    }
+  }
+  report_checks {*}$selection -digits 1 > $out/crossing_one.tmp
+  set channel [open $out/crossing_one.tmp r]
+  set path [read $channel]
+  close $channel
+  file delete $out/crossing_one.tmp
+  if {$ends == 0 || ![regexp {\n\s*(-?[0-9.]+)\s+required\n} $path -> required] ||
+      $required > $bound || $required < 0.9 * $bound} {
+    error "synth.tcl: no path of the $name under its delay bound of $bound ps"
+  }
+  puts $report [format "%-14s %4d endpoints, worst slack %s ps, bound %s ps" \
+    $name $ends $worst $bound]
+  set channel [open $out/crossing_paths.rpt a]
+  puts -nonewline $channel $path
+  close $channel
+}
+close $report
+
 # Macro count and area, a part of the total area
 set macro_area 0.0
 foreach cell $macros {
