@@ -29,6 +29,12 @@ MACROS = {
 }
 MACRO_ARCS = ("setup", "hold", "output")
 
+# Buses between i_clk and TCK under a delay bound, per block
+BUSES = {
+    "nsn_top": ("operation", "response"),
+    "nsn_pwr_arb": (),
+}
+
 
 class CheckError(Exception):
     pass
@@ -121,6 +127,41 @@ def check(work, design, wall_file):
                          "macro once at each corner")
     if not count:
         summary.append("macros                 none")
+
+    # Bounded buses and open crossings per corner
+    buses = BUSES[design]
+    count = int(find(r"^buses ([0-9]+)$", signoff, "6_signoff.rpt"))
+    if count != len(buses):
+        raise CheckError(f"6_signoff.rpt gives {count} bounded buses, "
+                         f"expected {len(buses)}")
+    lines = re.findall(r"^bus .*$", signoff, re.MULTILINE)
+    if len(lines) != len(buses) * len(CORNERS):
+        raise CheckError(f"{len(lines)} bus lines in 6_signoff.rpt for "
+                         f"{len(buses)} buses at {len(CORNERS)} corners")
+    for corner in CORNERS:
+        for bus in buses:
+            ends, unbounded, worst = find(
+                rf"^bus {bus} {corner} endpoints ([0-9]+) unbounded ([0-9]+) "
+                rf"worst slack ({NUMBER[1:-1]}|none)$",
+                signoff, f"6_signoff.rpt {bus} bus {corner}")
+            ends, unbounded = int(ends), int(unbounded)
+            summary.append(f"{corner} {bus} bus worst slack {worst:>10} ps, "
+                           f"{ends} endpoints")
+            if not ends or worst == "none":
+                failures.append(f"no path of the {bus} bus at {corner}")
+            elif float(worst) < 0:
+                failures.append(f"{bus} bus slack {worst} ps at {corner}")
+            if unbounded:
+                failures.append(f"{unbounded} paths of the {bus} bus without "
+                                f"their bound at {corner}")
+        if buses:
+            open_paths = int(find(rf"^open crossings {corner} ([0-9]+)$",
+                                  signoff, "6_signoff.rpt"))
+            summary.append(f"{corner} open crossings     {open_paths}")
+            if open_paths:
+                failures.append(f"{open_paths} paths between i_clk and TCK "
+                                f"outside the synchronizers and bounds at "
+                                f"{corner}")
 
     # Routing
     nets = int(find(r"^signal nets ([0-9]+)$", signoff, "6_signoff.rpt"))

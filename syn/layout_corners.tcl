@@ -94,6 +94,69 @@ foreach name [lsort $macros] {
       setup $setup hold $hold output $output"
   }
 }
+# ============================================================================
+# Crossings between i_clk and TCK per corner
+# ============================================================================
+# Each bounded bus gives its endpoint count, how many of them lack the
+# delay bound, and its worst setup slack. Every other timed path between
+# the two clocks is counted as an open crossing, setup and hold alike.
+proc cells_at {pattern} {
+  set cells {}
+  foreach cell [get_cells -hierarchical *[lindex [split $pattern ?] end]*] {
+    if {[string match *${pattern}* [string map {\\ {}} [get_full_name $cell]]]} {
+      lappend cells $cell
+    }
+  }
+  return $cells
+}
+
+set buses {
+  operation u_tap?op_r  u_cdc?op_r
+  response  u_cdc?rsp_r u_tap?dr_r
+}
+if {[llength [get_clocks -quiet tck]] == 0} {
+  set buses {}
+}
+puts $report "buses [expr {[llength $buses] / 3}]"
+foreach corner $::env(CORNERS) {
+  foreach {name from to} $buses {
+    set from_cells [cells_at $from]
+    set to_cells [cells_at $to]
+    if {[llength $from_cells] == 0 || [llength $to_cells] == 0} {
+      error "layout_corners.tcl: no cells of the $name bus"
+    }
+    set ends [find_timing_paths -from $from_cells -to $to_cells -path_delay max \
+      -scenes $corner -group_path_count 100000 -endpoint_path_count 1 \
+      -sort_by_slack]
+    set unbounded 0
+    foreach end $ends {
+      if {![$end is_path_delay]} {
+        incr unbounded
+      }
+    }
+    set worst none
+    if {[llength $ends] > 0} {
+      set worst [sta::format_time [[lindex $ends 0] slack] 1]
+    }
+    puts $report "bus $name $corner endpoints [llength $ends] unbounded $unbounded\
+      worst slack $worst"
+  }
+  if {[llength $buses] > 0} {
+    set open 0
+    foreach {launch capture} {tck {clk cut_clk*} {clk cut_clk*} tck} {
+      foreach min_max {max min} {
+        foreach end [find_timing_paths -from [get_clocks $launch] \
+                       -to [get_clocks $capture] -path_delay $min_max -scenes $corner \
+                       -group_path_count 100000 -endpoint_path_count 1] {
+          if {![$end is_path_delay]} {
+            incr open
+          }
+        }
+      }
+    }
+    puts $report "open crossings $corner $open"
+  }
+}
 close $report
 
 # Worst paths of each corner for the reader

@@ -21,12 +21,6 @@ foreach gclk [get_pins -hierarchical *u_icg/GCLK] {
     -divide_by 1 $gclk
 }
 
-# TCK has no phase relation to i_clk. The TAP hands its requests over
-# through synchronizers, so no path between the two is timed.
-set_clock_groups -asynchronous \
-  -group [get_clocks {clk cut_clk*}] \
-  -group [get_clocks tck]
-
 # ============================================================================
 # Port delays
 # ============================================================================
@@ -70,27 +64,96 @@ set_output_delay -clock tck -min $tck_out_min $jtag_out
 # ============================================================================
 # Synchronizers
 # ============================================================================
-# Every synchronizer wrapper names its first stage meta_r
-set sync_first [get_cells -hierarchical *meta_r*]
+# Cells by their path below the top. Synthesis names a path with slashes
+# and the flat netlist with dots, so each level is matched by one wildcard
+# character. A path that finds nothing stops the read.
+proc cells_at {path} {
+  set cells {}
+  foreach cell [get_cells -hierarchical *[lindex [split $path ?] end]*] {
+    if {[string match *${path}* [get_full_name $cell]]} {
+      lappend cells $cell
+    }
+  }
+  if {[llength $cells] == 0} {
+    error "nsn_top.sdc: no cell at $path"
+  }
+  return $cells
+}
 
-# The safety-manager and token inputs are asynchronous levels. Only the path
-# into the first synchronizer stage is cut, where metastability is resolved
-# by design. Any other reader of these pins stays timed and shows up.
+# Stages of one synchronizer instance, which every wrapper names meta_r and
+# sync_r
+proc sync_stages {instance {stages {meta_r}}} {
+  set cells {}
+  foreach stage $stages {
+    set cells [concat $cells [cells_at $instance?$stage]]
+  }
+  return $cells
+}
+
+# Only the first stage is cut, so any other reader of an asynchronous pin
+# stays timed and shows up. A reset synchronizer has both stages cut for
+# release recovery, because the second stage still holds 0 for a cycle and
+# a late release only delays the synchronized reset by a cycle.
+
+# Safety-manager and token levels are asynchronous to i_clk
 set_false_path \
   -from [get_ports {i_pwr_good i_sm_start i_sm_abort i_pwr_gnt}] \
-  -to $sync_first
+  -to [sync_stages u_in_sync]
 
-# TRST* is also sampled on i_clk, through a synchronizer, for the same
-# reason. Its direct clear of the TAP flops is a recovery check against TCK
-# and stays timed.
-set_false_path -from $jtag_reset_in -to $sync_first
+# Block, fence and repair resets assert asynchronously into both stages
+set_false_path -from [get_ports i_rst_n] \
+  -to [sync_stages u_rst_sync {meta_r sync_r}]
+set_false_path -from [get_ports i_axi_rst_n] \
+  -to [sync_stages u_axi_rst_sync {meta_r sync_r}]
+set_false_path -from [get_ports i_rep_rst_n] \
+  -to [sync_stages u_rep_rst_sync {meta_r sync_r}]
 
-# The resets assert asynchronously into both stages of their synchronizer.
-# Release recovery is cut there because the second stage still holds 0 for
-# a cycle, so a late release only delays the synchronized reset by a cycle.
-# The synchronized reset itself is an ordinary i_clk path and stays timed.
-# The cell pattern matches the stages of every synchronizer, but only the
-# three reset synchronizers are reached from these ports, so only they are
-# cut. The repair reset is the partition's power-on reset.
-set reset_sync [get_cells -hierarchical {*meta_r* *sync_r*}]
-set_false_path -from [get_ports {i_rst_n i_axi_rst_n i_rep_rst_n}] -to $reset_sync
+# The synchronized fence and repair resets fall through the asynchronous
+# clear of their synchronizers at any time in the cycle, and u_rst_copy
+# resamples them. Its rise leaves an i_clk edge and stays timed.
+
+# Copy's first stage samples a clear-driven fall (timed only with clear arcs)
+set_false_path -from [get_ports {i_axi_rst_n i_rep_rst_n}] \
+  -to [sync_stages u_rst_copy]
+
+# ============================================================================
+# Crossings between i_clk and TCK
+# ============================================================================
+# TCK has no phase relation to i_clk. The clocks are not grouped, because a
+# clock group would also drop the bus bounds below. Every crossing ends in
+# the first stage of a synchronizer or in a bounded bus, and any other path
+# between the clocks is timed at their closest edges and shows up.
+
+# Request and TAP reset level enter i_clk through two-flop synchronizers
+set_false_path -from [get_clocks tck] \
+  -to [concat [sync_stages u_cdc?u_req_sync] [sync_stages u_cdc?u_tlr_sync]]
+
+# Acknowledge, i_clk reset level and refusal enter TCK the same way
+set_false_path -from [get_clocks {clk cut_clk*}] \
+  -to [concat [sync_stages u_tap?u_ack_sync] [sync_stages u_tap?u_clk_rst_sync] \
+         [sync_stages u_tap?u_refuse_sync]]
+
+# TRST* clears its i_clk reset synchronizer from the pin, as the resets do,
+# and its direct clear of the TAP flops stays timed as recovery against TCK.
+
+# TRST* asserts asynchronously into both stages of its reset synchronizer
+set_false_path -from [get_ports i_trst_n] \
+  -to [sync_stages u_cdc?u_trst_rst_sync {meta_r sync_r}]
+
+# Level synchronizer behind it samples the clear-driven fall
+set_false_path -from [get_ports i_trst_n] -to [sync_stages u_cdc?u_trst_sync]
+
+# A bus is launched with its four-phase request and read only after the
+# request or acknowledge has passed two synchronizer stages. The bound is a
+# plain delay, since clock latencies of unrelated clocks mean nothing, and
+# the bus, held under the handshake, has no hold relation.
+proc bound_bus {from to delay} {
+  set_max_delay -ignore_clock_latency -from $from -to $to $delay
+  set_false_path -hold -from $from -to $to
+}
+
+# Operation bus, nsn_tap op_r to nsn_acc_cdc op_r, settles within one i_clk
+bound_bus [cells_at u_tap?op_r] [cells_at u_cdc?op_r] $clk_period
+
+# Response bus, nsn_acc_cdc rsp_r to Capture-DR, settles within one TCK
+bound_bus [cells_at u_cdc?rsp_r] [cells_at u_tap?dr_r] $tck_period

@@ -286,6 +286,9 @@ module tb_reset_known;
   logic [NUM_DATA-1:0] data_seen_unknown = '0;
 
   initial begin
+    // The netlist run requires this many CHECKED lines at the end
+    $display("CONTROLS %0d", NUM_CONTROLS);
+
     // Both clocks tick in reset, so TCK is below its first edge here
     @(posedge clk);
     unknown_at_start = controls_unknown();
