@@ -259,6 +259,7 @@ module nsn_kon
   logic                     sm_start_rise;
   logic                     sm_abort_rise;
   logic                     abort_req;
+  logic                     reg_start_req;
   logic                     start_req;
   logic                     start_event;
   logic                     rest_state;
@@ -272,6 +273,7 @@ module nsn_kon
   logic                     cmd_accept;
   logic                     run_accept;
   logic                     start_keep;
+  logic                     keep_new;
   logic                     pend_r;
   start_src_e               pend_src_r;
   logic                     pend_reg_run_r;
@@ -322,17 +324,20 @@ module nsn_kon
   assign abort_req = sm_abort_rise || i_reg_abort || i_tap_abort;
   assign if_abort  = sm_abort_rise || i_reg_abort;
   assign start_event = sm_start_rise || i_tap_start || (i_autostart && pwr_good_rise);
-  assign start_req = i_reg_start || start_event;
+
+  // CTRL.START with CTRL.ABORT in one write: abort wins
+  assign reg_start_req = i_reg_start && !i_reg_abort;
+  assign start_req     = reg_start_req || start_event;
 
   // A start waits for a repair load or a readout that holds the chain
   assign rest_state = (state_r == KON_IDLE) || (state_r == KON_DONE) || (state_r == KON_RECOVER);
   assign can_start = rest_state && !load_due && !chain_hold;
 
-  // Abort wins over a start in the same cycle. No start is taken while
-  // in-field testing is enabled.
+  // An abort cancels only a kept start. A start of the same cycle finds no
+  // run to end, so it goes ahead. No start is taken while in-field testing
+  // is enabled.
   assign if_block = i_if_cfg.enable || if_session;
-  assign start_accept = can_start && (start_req || pend_r) && !abort_req && !if_block;
-  assign start_refused = i_reg_start && (!can_start || if_block);
+  assign start_accept = can_start && (start_req || (pend_r && !abort_req)) && !if_block;
 
   assign run_accept = start_accept || cmd_accept;
 
@@ -352,7 +357,7 @@ module nsn_kon
   // APB first, a kept start last
   always_comb begin
     start_reg_run = 1'b0;
-    if (i_reg_start) begin
+    if (reg_start_req) begin
       start_src     = SRC_APB;
       start_reg_run = i_reg_cfg_src;
     end else if (start_event) begin
@@ -366,23 +371,29 @@ module nsn_kon
     end
   end
 
-  // Start events during a load outside a run or a readout are kept. The
-  // register bank refuses an APB start then, because the block reads busy.
-  // A kept start records its own event, not an APB start refused with it.
-  assign start_keep = start_event && !abort_req && !if_block
+  // Starts during a load outside a run or a readout are kept, an APB start
+  // as well. The register bank accepts it one cycle before it arrives here,
+  // so a load that falls due in between must not lose it. The first kept
+  // start stays, unless an abort cancels it in the cycle of a new one.
+  assign start_keep = start_req && !if_block
                       && (load_out || (rest_state && (load_due || chain_hold)));
+  assign keep_new   = start_keep && (!pend_r || abort_req);
+
+  assign start_refused = reg_start_req && !start_accept && !keep_new;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pend_r         <= 1'b0;
       pend_src_r     <= SRC_PWR_GOOD;
       pend_reg_run_r <= 1'b0;
-    end else if (abort_req || if_block || start_accept) begin
+    end else if (if_block || start_accept) begin
       pend_r <= 1'b0;
-    end else if (start_keep && !pend_r) begin
+    end else if (keep_new) begin
       pend_r         <= 1'b1;
-      pend_src_r     <= event_src;
-      pend_reg_run_r <= event_reg_run;
+      pend_src_r     <= start_src;
+      pend_reg_run_r <= start_reg_run;
+    end else if (abort_req) begin
+      pend_r <= 1'b0;
     end
   end
 
@@ -983,9 +994,12 @@ module nsn_kon
   assign o_pwr_req       = pwr_req_r || if_pwr_req;
   assign o_test_mode     = test_mode_r || if_test_mode;
   assign o_in_system     = in_system_r || if_session;
-  // The bank reads busy from the cycle a load falls due, so it takes no
-  // enable, start or command in the cycle that a start event is kept.
-  assign o_busy          = busy_r || load_due || (state_r == KON_LOAD) || chain_hold;
+  // The register bank decides on busy in the cycle before a request reaches
+  // this unit. Busy therefore also covers a load that falls due, a start
+  // event taken or kept in this cycle and a kept start, so that the bank
+  // refuses a start, an enable or a command that would meet them.
+  assign o_busy          = busy_r || load_due || (state_r == KON_LOAD) || chain_hold
+                           || (start_event && !if_block) || pend_r;
   assign o_run_busy      = busy_r;
   assign o_tap_kept      = pend_r && (pend_src_r == SRC_TAP);
   assign o_state         = state_r;
@@ -1104,6 +1118,26 @@ module nsn_kon
   a_div_not_faster :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == KON_TEST) |-> div_r >= div_prog);
+
+  // starts that meet other requests
+  a_start_taken_or_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    start_req && !busy_r && !if_block |-> start_accept || start_keep);
+
+  a_keep_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_keep |=> pend_r);
+
+  a_abort_spares_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    start_req && abort_req && !busy_r && !if_block |=> busy_r || pend_r);
+
+  // The register bank passes on an APB start only after a cycle in which
+  // busy was low and no other start or load command was on its way, so the
+  // start is never refused here after the bank has answered OKAY.
+  a_reg_start_fate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    reg_start_req && !if_block && $past(!o_busy && !i_reg_start && !i_rep_load_cmd)
+    |-> start_accept || start_keep);
 `endif
 
 endmodule

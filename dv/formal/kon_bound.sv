@@ -644,16 +644,21 @@ module kon_bound
   // A command pulse is answered by o_cmd_dropped in its own cycle or in the
   // next by the start of a run with neither a fetch nor a register run (a
   // load command) or by the readout start. The start and abort events are the
-  // unit's own edges of the synchronized pins. A start is kept when it
-  // comes outside a run and in-field testing, without an abort, and is not
-  // taken at once. Only an abort or the start of a run ends the keeping.
+  // unit's own edges of the synchronized pins. A start, APB starts included,
+  // is kept when it comes outside a run and in-field testing and is not
+  // taken at once. An abort of the same cycle does not stop it. Only an
+  // abort in a later cycle or the start of a run ends the keeping, and the
+  // first kept start keeps its source unless an abort ends it in the cycle
+  // of a new one.
   logic load_cmd_q;
   logic load_tap_q;
   logic read_cmd_q;
   logic dropped_q;
   logic start_evt;
+  logic reg_req;
   logic abort_evt;
   logic keep_cand_q;
+  logic start_q;
   logic abort_q;
   logic request_q;
   logic kept_r;
@@ -665,22 +670,24 @@ module kon_bound
   logic if_block;
 
   assign start_evt = u_kon.sm_start_rise || tap_start || (autostart && u_kon.pwr_good_rise);
+  assign reg_req   = reg_start && !reg_abort;
   assign abort_evt = u_kon.sm_abort_rise || reg_abort || tap_abort;
   assign if_block  = if_cfg.enable || if_active;
   assign cmd_run   = run_start && !fetch_start && !reg_run;
-  assign kept      = rst_n_q && !abort_q && !run_start && (kept_r || keep_cand_q);
-  assign kept_tap  = kept && (kept_r ? kept_tap_r : tap_cand_q);
+  assign kept      = rst_n_q && !run_start && ((kept_r && !abort_q) || keep_cand_q);
+  assign kept_tap  = kept && ((kept_r && !abort_q) ? kept_tap_r : tap_cand_q);
 
   always @(posedge clk) begin
     load_cmd_q  <= rep_load_cmd;
     load_tap_q  <= rep_load_tap;
     read_cmd_q  <= rep_read_cmd;
     dropped_q   <= cmd_dropped;
-    keep_cand_q <= start_evt && !abort_evt && !if_block && !run_busy_out;
+    keep_cand_q <= (start_evt || reg_req) && !if_block && !run_busy_out;
+    start_q     <= start_evt || reg_req;
     abort_q     <= abort_evt;
     request_q   <= reg_start || start_evt || rep_load_cmd || kept;
     kept_r      <= kept;
-    tap_cand_q  <= tap_start && !u_kon.sm_start_rise;
+    tap_cand_q  <= tap_start && !u_kon.sm_start_rise && !reg_req;
     kept_tap_r  <= kept_tap;
   end
 
@@ -882,8 +889,9 @@ module kon_bound
     keep_check[0] = kept == u_kon.pend_r;
     // A run starts only from a request of the cycle before or a kept start.
     keep_check[1] = !run_start || (rst_n_q && request_q);
-    // An abort wins over every start in its cycle.
-    keep_check[2] = !run_start || !(rst_n_q && abort_q);
+    // An abort wins over a kept start and a load command, never over a
+    // start of its own cycle.
+    keep_check[2] = !run_start || !(rst_n_q && abort_q) || start_q;
     // A kept start never meets a session, nor an enable older than itself.
     keep_check[3] = !kept || (!if_active && !(if_cfg.enable && (if_enable_q || !RACE)));
     // A kept start of the TAP is shown to the register bank, and only after
@@ -971,7 +979,7 @@ module kon_bound
     if (KEEP && !init_r && rst_n) begin
       a_kept_start :           assert (keep_check[0]);
       a_run_requested :        assert (keep_check[1]);
-      a_abort_wins :           assert (keep_check[2]);
+      a_abort_kept_only :      assert (keep_check[2]);
       a_kept_apart :           assert (keep_check[3]);
       a_kept_tap :             assert (keep_check[4]);
     end

@@ -499,7 +499,8 @@ module tb_kon_bound_sva;
   // every phase, so also in a run, in a session, in a readout or a load
   // outside a run, and with a start or an abort. One that meets o_busy or
   // in-field testing must start nothing, and a load command never ends with
-  // the pass rail.
+  // the pass rail. o_busy also shows a start taken in the same cycle, whose
+  // run is not the command's.
   int unsigned cmd_taken = 0;
   int unsigned cmd_in_run = 0;
   int unsigned cmd_in_session = 0;
@@ -537,7 +538,8 @@ module tb_kon_bound_sva;
       read_end_age <= read_end_age + 1;
     end
 
-    cmd_refused_q <= rst_n && rep_load_cmd && (busy || if_active || if_cfg_in.enable);
+    cmd_refused_q <= rst_n && rep_load_cmd && (busy || if_active || if_cfg_in.enable)
+                     && !u_kon.start_accept;
     cmd_alone_q   <= rst_n && rep_load_cmd && !u_kon.start_accept;
     cmd_tap_q     <= load_tap;
     if (rst_n && cmd_refused_q && u_kon.u_vdt.run_start_r) begin
@@ -612,16 +614,18 @@ module tb_kon_bound_sva;
   // ==========================================================================
   // Kept starts
   // ==========================================================================
-  // A start event outside a run that is neither taken nor met by an abort
-  // is kept while the chain is busy, and must run once it is free. A kept
-  // start may meet o_busy low for one cycle only, the cycle in which it is
-  // taken or a load is entered. An abort cancels a kept start, which must
-  // then never run. The pin edges count only once the unit's input
-  // blanking after reset has passed.
+  // A start outside a run that is not taken at once is kept while the chain
+  // is busy, and must run once it is free. APB starts count as well, and an
+  // abort of the same cycle does not stop a start. A kept start may meet
+  // o_busy low for one cycle only, the cycle in which it is taken or a load
+  // is entered. An abort in a later cycle cancels a kept start, which must
+  // then never run. The pin edges count only once the unit's input blanking
+  // after reset has passed.
   int unsigned live_age = 0;
   logic        sm_start_q = 1'b1;
   logic        sm_abort_q = 1'b1;
   logic        start_event;
+  logic        start_now;
   logic        abort_event;
   logic        request;
   logic        start_open_q = 1'b0;
@@ -640,6 +644,7 @@ module tb_kon_bound_sva;
   assign start_event = rst_n && (tap_start || (sm_start && !sm_start_q && live_age > SYNC_DEPTH));
   assign abort_event = rst_n && (reg_abort || tap_abort
                                  || (sm_abort && !sm_abort_q && live_age > SYNC_DEPTH));
+  assign start_now   = start_event || (rst_n && reg_start && !reg_abort);
   assign request     = reg_start || start_event || rep_load_cmd;
 
   // the event of the last cycle is kept unless the unit took it
@@ -661,7 +666,7 @@ module tb_kon_bound_sva;
       kept_age     <= 0;
       kept_free    <= 0;
     end else begin
-      start_open_q <= start_event && !abort_event && !run_active;
+      start_open_q <= start_now && !run_active;
       kept_r       <= kept && !abort_event;
       kept_age     <= kept ? kept_age + 1 : 0;
       kept_free    <= (kept && !busy) ? kept_free + 1 : 0;
@@ -672,7 +677,7 @@ module tb_kon_bound_sva;
       if (kept_r && u_kon.u_vdt.run_start_r) begin
         kept_ran <= kept_ran + 1;
       end
-      if (kept && abort_event) begin
+      if (kept && abort_event && !start_now) begin
         kept_cancels <= kept_cancels + 1;
       end
 
@@ -690,7 +695,7 @@ module tb_kon_bound_sva;
         $error("FAIL: a run started from a kept start that an abort had cancelled");
         kept_errors <= kept_errors + 1;
       end
-      if (kept && abort_event) begin
+      if (kept && abort_event && !start_now) begin
         cancelled_r <= 1'b1;
       end else if (request) begin
         cancelled_r <= 1'b0;

@@ -1598,8 +1598,8 @@ module tb_nsn_kon_mb;
     expect_kept_run("enable as the chain frees");
     expect_count("loads", n_load, 1);
 
-    // An APB start met by the due load is refused, and the pin start kept
-    // with it runs as an OTP run of i_sm_start.
+    // An APB start and a pin start met by the due load: the APB start is
+    // kept, as a register run, and the pin start is ignored.
     begin_case("APB start and pin start as a load falls due");
     sm_start_pin <= 1'b1;
     step(2);
@@ -1614,8 +1614,254 @@ module tb_nsn_kon_mb;
     reg_start    <= 1'b0;
     reg_cfg_src  <= 1'b0;
     sm_start_pin <= 1'b0;
-    expect_kept_run("APB start with the pin start");
-    expect_count("refused starts", n_refused, 1);
+    wait_done();
+    expect_verdict(RSN_NONE);
+    expect_count("run starts", n_run_start, 1);
+    expect_count("fetches", n_fetch, 0);
+    expect_count("refused starts", n_refused, 0);
+    expect_count("loads", n_load, 1);
+    if (source != SRC_APB || !reg_run_seen) begin
+      fail($sformatf("kept APB start: source %s, register run %0b", source.name(), reg_run_seen));
+    end
+  endtask
+
+  // ==========================================================================
+  // Requests that meet at the manager
+  // ==========================================================================
+  // The register bank answers a write in its access phase from o_busy and
+  // passes an accepted CTRL.START on in the next cycle, and an accepted
+  // IF_CTRL.ENABLE shows from the next cycle. A pin raised two cycles before
+  // the access phase reaches the manager in it.
+  bit reg_run_seen;
+
+  always @(negedge clk) begin
+    if (run_start) begin
+      reg_run_seen = 1'b0;
+    end else if (busy_r_model() && reg_run) begin
+      reg_run_seen = 1'b1;
+    end
+  end
+
+  task automatic bank_ctrl_start(bit cfg_src, output bit refused);
+    #1;
+    refused = busy;
+    step();
+    if (!refused) begin
+      pulse_reg_start(cfg_src);
+    end
+  endtask
+
+  task automatic bank_if_enable(output bit refused);
+    #1;
+    refused = busy || !done || !pass_rail;
+    step();
+    if (!refused) begin
+      if_enable = 1'b1;
+    end
+  endtask
+
+  // The start event wins, so CTRL.START must be refused and the pin's run
+  // must follow.
+  task automatic expect_start_outcome(string what, bit refused, start_src_e pin_src);
+    wait_done();
+    expect_verdict(RSN_NONE);
+    expect_count("run starts", n_run_start, 1);
+    if (!refused || source != pin_src) begin
+      fail($sformatf("%s: CTRL.START PSLVERR %0b, run source %s", what, refused, source.name()));
+    end
+  endtask
+
+  // An enable must be refused, and the pin's run must follow
+  task automatic expect_enable_outcome(string what, bit refused, start_src_e pin_src);
+    if (!refused) begin
+      fail($sformatf("%s: IF_CTRL.ENABLE taken with a start event", what));
+    end
+    step(2);
+    if (if_active) begin
+      fail($sformatf("%s: session active with a key-on run", what));
+    end
+    if_enable = 1'b0;
+    wait_done();
+    expect_verdict(RSN_NONE);
+    expect_count("run starts", n_run_start, 1);
+    if (source != pin_src) begin
+      fail($sformatf("%s: run source %s", what, source.name()));
+    end
+  endtask
+
+  task automatic meet_cases();
+    bit refused;
+
+    begin_case("passed run before the meeting requests");
+    sm_start_edge();
+    wait_done();
+    expect_verdict(RSN_NONE);
+
+    begin_case("CTRL.START as a rise of i_sm_start arrives");
+    sm_start_pin <= 1'b1;
+    step(2);
+    #1;
+    if (!u_dut.sm_start_rise) begin
+      fail("pin rise missed the access phase");
+    end
+    bank_ctrl_start(1'b1, refused);
+    sm_start_pin <= 1'b0;
+    expect_start_outcome("i_sm_start", refused, SRC_SM);
+
+    begin_case("CTRL.START as a rise of i_pwr_good arrives");
+    autostart = 1'b1;
+    pwr_good_pin <= 1'b0;
+    step(4);
+    pwr_good_pin <= 1'b1;
+    step(2);
+    #1;
+    if (!u_dut.pwr_good_rise) begin
+      fail("pin rise missed the access phase");
+    end
+    bank_ctrl_start(1'b1, refused);
+    expect_start_outcome("i_pwr_good", refused, SRC_PWR_GOOD);
+    pwr_good_pin <= 1'b0;
+    autostart = 1'b0;
+    step(4);
+
+    begin_case("IF_CTRL.ENABLE as a rise of i_sm_start arrives");
+    sm_start_pin <= 1'b1;
+    step(2);
+    bank_if_enable(refused);
+    sm_start_pin <= 1'b0;
+    expect_enable_outcome("i_sm_start", refused, SRC_SM);
+
+    begin_case("IF_CTRL.ENABLE as a rise of i_pwr_good arrives");
+    autostart = 1'b1;
+    pwr_good_pin <= 1'b0;
+    step(4);
+    pwr_good_pin <= 1'b1;
+    step(2);
+    bank_if_enable(refused);
+    expect_enable_outcome("i_pwr_good", refused, SRC_PWR_GOOD);
+    pwr_good_pin <= 1'b0;
+    autostart = 1'b0;
+    step(4);
+
+    // An abort of another source finds no run and is ignored
+    begin_case("CTRL.START meets a rise of i_sm_abort");
+    sm_abort_pin <= 1'b1;
+    step();
+    #1;
+    refused = busy;
+    step();
+    if (!refused) begin
+      reg_start <= 1'b1;
+      #1;
+      if (!u_dut.sm_abort_rise) begin
+        fail("abort rise missed the start");
+      end
+      step();
+      reg_start <= 1'b0;
+    end
+    sm_abort_pin <= 1'b0;
+    expect_meet_run(refused, SRC_APB);
+
+    begin_case("rises of i_sm_start and i_sm_abort in one cycle");
+    sm_start_pin <= 1'b1;
+    sm_abort_pin <= 1'b1;
+    step(2);
+    #1;
+    if (!u_dut.sm_start_rise || !u_dut.sm_abort_rise) begin
+      fail("pin rises apart");
+    end
+    step();
+    sm_start_pin <= 1'b0;
+    sm_abort_pin <= 1'b0;
+    expect_meet_run(1'b0, SRC_SM);
+
+    begin_case("TAP start meets CTRL.ABORT");
+    tap_start <= 1'b1;
+    reg_abort <= 1'b1;
+    step();
+    tap_start <= 1'b0;
+    reg_abort <= 1'b0;
+    expect_meet_run(1'b0, SRC_TAP);
+
+    begin_case("CTRL.START with CTRL.ABORT in one write");
+    reg_start <= 1'b1;
+    reg_abort <= 1'b1;
+    step();
+    reg_start <= 1'b0;
+    reg_abort <= 1'b0;
+    step(40);
+    expect_count("run starts", n_run_start, 0);
+    expect_count("refused starts", n_refused, 0);
+    expect_verdict(RSN_NONE);
+
+    // The load falls due in the cycle in which the start arrives, so the
+    // start is kept and runs after the load with its own source.
+    begin_case("CTRL.START as a load falls due");
+    bank_ctrl_start_due(refused);
+    wait_done();
+    if (refused || n_run_start != 1 || source != SRC_APB || n_fetch != 1
+        || t_first_run_start <= t_load_done) begin
+      fail($sformatf("PSLVERR %0b, %0d runs, %0d fetches, source %s, run at %0d, load done at %0d",
+                     refused, n_run_start, n_fetch, source.name(), t_first_run_start,
+                     t_load_done));
+    end else begin
+      expect_verdict(RSN_NONE);
+      expect_count("loads", n_load, 1);
+      expect_count("refused starts", n_refused, 0);
+    end
+
+    // An abort cancels the kept start, and a start of its own cycle is kept
+    // in its place.
+    begin_case("readout, kept pin start, abort with a TAP start");
+    read_len = 150;
+    pulse_read_cmd();
+    step(10);
+    sm_start_edge();
+    if (!u_dut.pend_r || tap_kept) begin
+      fail("pin start not kept");
+    end
+    tap_start <= 1'b1;
+    reg_abort <= 1'b1;
+    step();
+    tap_start <= 1'b0;
+    reg_abort <= 1'b0;
+    if (!tap_kept) begin
+      fail("TAP start not kept in place of the cancelled one");
+    end
+    wait_done();
+    expect_count("run starts", n_run_start, 1);
+    if (source != SRC_TAP) begin
+      fail($sformatf("run source %s after the cancel", source.name()));
+    end
+  endtask
+
+  // The bank takes CTRL.START with busy low, and the load falls due as the
+  // start arrives.
+  task automatic bank_ctrl_start_due(output bit refused);
+    #1;
+    refused = busy;
+    step();
+    if (!refused) begin
+      reg_start <= 1'b1;
+      rep_reset();
+      #1;
+      if (!u_dut.load_due || !reg_start) begin
+        fail("start and due load apart");
+      end
+      step();
+      reg_start <= 1'b0;
+    end
+  endtask
+
+  // A start that meets an abort with no run in progress gives one passing
+  // run, unless the bank refused the start
+  task automatic expect_meet_run(bit refused, start_src_e src);
+    wait_done();
+    if (n_run_start != (refused ? 0 : 1) || (!refused && source != src)) begin
+      fail($sformatf("%0d runs, source %s, expected %s", n_run_start, source.name(), src.name()));
+    end else begin
+      expect_verdict(RSN_NONE);
+    end
   endtask
 
   // ==========================================================================
@@ -2233,6 +2479,7 @@ module tb_nsn_kon_mb;
     aborted_load_command_cases();
     rep_pin_cases();
     kept_start_race_cases();
+    meet_cases();
     block_reset_fuse_due_case();
 
     if (errors != 0) begin
