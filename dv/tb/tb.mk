@@ -28,7 +28,7 @@ endif
 
 TB_RTL_F     ?= rtl/nsn.f
 TB_CUT_SRCS  := dv/fixture/cells.v dv/fixture/rtl/nsn_cut_sram.sv $(FIXTURE_OUT)/cut_scan.v
-TB_SRCS      := $(addprefix $(TB_DIR)/,tb_pkg.sv tb_apb_bfm.sv tb_otp_bfm.sv tb_pwr_bfm.sv \
+TB_SRCS      := $(addprefix $(TB_DIR)/,tb_pkg.sv tb_rst_edge.sv tb_apb_bfm.sv tb_otp_bfm.sv tb_pwr_bfm.sv \
                   tb_axi_idle.sv tb_clk_mon.sv tb_workload.sv tb_top.sv tb_cover.sv)
 TB_INCS      := $(wildcard $(TB_DIR)/tb_tests_*.svh) $(TB_DIR)/tb_if_harness.svh \
                 $(FIXTURE_OUT)/cut_state.svh

@@ -28,6 +28,8 @@ module tb_otp_bfm
   bit silent = 1'b0;  // grants but never answers
   bit stale_armed = 1'b0;  // fabricate a stale response at the next grant
   bit drive_unknown = 1'b1;  // response fields are X when not valid
+  logic [15:0] hold_addr = '0;  // address whose response is held back
+  int unsigned hold_cycles = 0;  // extra cycles for hold_addr, 0 for none
 
   // ==========================================================================
   // State
@@ -137,7 +139,8 @@ module tb_otp_bfm
         $display("OTP: stale response for 0x%04h while 0x%04h is in flight", stale_addr, i_addr);
       end
       pend_addr.push_back(i_addr);
-      pend_due.push_back(edge_count + longint'(latency) - 1);
+      pend_due.push_back(edge_count + longint'(latency) - 1 +
+                         ((hold_cycles != 0 && i_addr == hold_addr) ? longint'(hold_cycles) : 0));
       history.push_front(i_addr);
       if (history.size() > HISTORY) begin
         void'(history.pop_back());

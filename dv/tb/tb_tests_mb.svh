@@ -230,6 +230,36 @@ endtask
 task automatic mb_quiet_off();
   mb_quiet_from  = '1;
   mb_en_off_from = '1;
+  mb_bound_edge  = '1;
+endtask
+
+// Abort bound by edge number
+// The bus is sampled in the middle of each cycle, so a strobe is charged to
+// the edge that launched it and the check does not depend on the order of
+// the processes at the edge.
+longint unsigned mb_bound_edge = '1;
+longint unsigned mb_last_strobe_edge = 0;
+
+function automatic longint unsigned mb_edge();
+  return (longint'($time) - CLK_HALF_PS) / CLK_PERIOD_PS;
+endfunction
+
+always @(negedge clk) begin
+  if ({mb_valid, mb_query, mb_clear, mb_merge} !== 4'b0000) begin
+    mb_last_strobe_edge = mb_edge();
+    if (mb_last_strobe_edge >= mb_bound_edge) begin
+      if (mb_quiet_errors < 4) fail($sformatf("bus strobe %b launched at edge %0d, none allowed from edge %0d",
+                                              {mb_valid, mb_query, mb_clear, mb_merge}, mb_last_strobe_edge,
+                                              mb_bound_edge));
+      mb_quiet_errors++;
+    end
+  end
+end
+
+// No strobe launched from edge bound on, enables low drain cycles after it
+task automatic mb_quiet_edge(input longint unsigned bound, input int unsigned drain);
+  mb_bound_edge  = bound;
+  mb_en_off_from = bound + 2 + drain;
 endtask
 
 // ============================================================================
@@ -531,10 +561,16 @@ localparam int unsigned MB_HIT_REP_RST = 5;
 localparam int unsigned MB_HIT_TRST_INSYS = 6;
 localparam int unsigned MB_HIT_TLR_INSYS = 7;
 localparam int unsigned MB_HIT_TLR = 8;
+localparam int unsigned MB_HIT_ABORT_APB = 9;
 
-// Cycles from a pin edge to the last bus strobe: two synchronizer flops,
-// the input register, the key-on manager, the engine and its output flop,
-// with two cycles of margin. The specification gives no figure for it.
+// Abort bounds of the specification, in edges from the edge that completes
+// the CTRL.ABORT write and from the first edge that samples i_sm_abort high
+// to the first edge that launches no strobe
+localparam int unsigned MB_ABORT_APB_EDGES = 2;
+localparam int unsigned MB_ABORT_PIN_EDGES = 3;
+
+// Cycles from a run watchdog expiry or a TCK reset to the last bus strobe,
+// with two cycles of margin. The specification gives no figure for these.
 localparam int unsigned MB_PIN_CYCLES = 8;
 
 // Cycle in the middle of the test pass or of the verify pass
@@ -567,6 +603,7 @@ task automatic test_mb_hit(input int unsigned kind, input bit verify);
   longint unsigned done_cycle;
   longint unsigned hit_cycle;
   longint unsigned expiry;
+  longint unsigned abort_edge;
   int unsigned     done_before;
   int unsigned     merges_before;
   int unsigned     run_merges;
@@ -579,7 +616,8 @@ task automatic test_mb_hit(input int unsigned kind, input bit verify);
   bit              run_goes_on;
   string           what;
 
-  what = $sformatf("%s in the %s pass", kind == MB_HIT_ABORT ? "abort" : kind == MB_HIT_WDOG ? "run watchdog" :
+  what = $sformatf("%s in the %s pass", kind == MB_HIT_ABORT ? "i_sm_abort" :
+                   kind == MB_HIT_ABORT_APB ? "CTRL.ABORT" : kind == MB_HIT_WDOG ? "run watchdog" :
                    kind == MB_HIT_RST ? "i_rst_n" : kind == MB_HIT_AXI_RST ? "i_axi_rst_n" :
                    kind == MB_HIT_TRST ? "TRST*" : kind == MB_HIT_TRST_INSYS ? "TRST* in an in-system run" :
                    kind == MB_HIT_TLR_INSYS ? "Test-Logic-Reset in an in-system run" :
@@ -596,6 +634,7 @@ task automatic test_mb_hit(input int unsigned kind, input bit verify);
   clears_before = mb_clears;
   mb_clears     = 0;
   expiry        = 0;
+  abort_edge    = 0;
 
   // start
   if (kind == MB_HIT_WDOG) begin
@@ -629,8 +668,19 @@ task automatic test_mb_hit(input int unsigned kind, input bit verify);
   // disturb
   unique case (kind)
     MB_HIT_ABORT: begin
-      mb_quiet(cycle + 1 + MB_PIN_CYCLES, MBIST_LAT + 2);
-      drive_pin_pulse(1, 2);
+      @(posedge clk);
+      #(DRIVE_SKEW_PS);
+      sm_abort   = 1'b1;
+      abort_edge = mb_edge() + 1;
+      mb_quiet_edge(abort_edge + MB_ABORT_PIN_EDGES, MBIST_LAT + 2);
+      wait_cycles(2);
+      #(DRIVE_SKEW_PS);
+      sm_abort = 1'b0;
+    end
+    MB_HIT_ABORT_APB: begin
+      u_apb.write_ok(REG_CTRL, 32'h1 << CTRL_ABORT);
+      abort_edge = mb_edge();
+      mb_quiet_edge(abort_edge + MB_ABORT_APB_EDGES, MBIST_LAT + 2);
     end
     MB_HIT_WDOG: mb_quiet(cycle + MB_PIN_CYCLES, MBIST_LAT + 2);
     MB_HIT_RST: begin
@@ -651,6 +701,7 @@ task automatic test_mb_hit(input int unsigned kind, input bit verify);
       axi_rst_n = 1'b1;
     end
     MB_HIT_TRST: begin
+      abort_edge = mb_edge();
       mb_quiet(cycle + MB_PIN_CYCLES + 2, MBIST_LAT + 2);
       u_jtag.reset_trst(3 * TCK_PERIOD_PS);
     end
@@ -698,6 +749,10 @@ task automatic test_mb_hit(input int unsigned kind, input bit verify);
   repeat (MBIST_LAT + 2) @(posedge clk);
   mb_armed = 1'b0;
   mb_quiet_off();
+  if (kind inside {MB_HIT_ABORT, MB_HIT_ABORT_APB, MB_HIT_TRST}) begin
+    $display("RESULT: %s at edge %0d, last bus strobe launched at edge %0d (%0d edges later)", what,
+             abort_edge, mb_last_strobe_edge, longint'(mb_last_strobe_edge) - longint'(abort_edge));
+  end
   if (mb_en !== '0) fail($sformatf("collar enables %b after the verdict", mb_en));
 
   unique case (kind)
@@ -1574,6 +1629,8 @@ task automatic run_tests_mb(input string name, output bit handled);
     "mb_ce_slice":         test_mb_ce_slice();
     "mb_abort_test":      begin pick = PICK_HIT; kind = MB_HIT_ABORT; verify = 1'b0; end
     "mb_abort_verify":    begin pick = PICK_HIT; kind = MB_HIT_ABORT; verify = 1'b1; end
+    "mb_abort_apb_test":  begin pick = PICK_HIT; kind = MB_HIT_ABORT_APB; verify = 1'b0; end
+    "mb_abort_apb_verify": begin pick = PICK_HIT; kind = MB_HIT_ABORT_APB; verify = 1'b1; end
     "mb_wdog_test":       begin pick = PICK_HIT; kind = MB_HIT_WDOG; verify = 1'b0; end
     "mb_wdog_verify":     begin pick = PICK_HIT; kind = MB_HIT_WDOG; verify = 1'b1; end
     "mb_rst_test":        begin pick = PICK_HIT; kind = MB_HIT_RST; verify = 1'b0; end

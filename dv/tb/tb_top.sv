@@ -1610,6 +1610,9 @@ module tb_top;
   `include "tb_tests_lock.svh"
   `include "tb_tests_keep.svh"
   `include "tb_tests_rep.svh"
+  `include "tb_tests_meet.svh"
+  `include "tb_tests_ded.svh"
+  `include "tb_tests_rst.svh"
 
   initial begin : main
     int unsigned     value;
@@ -1714,6 +1717,9 @@ module tb_top;
         if (!handled) fork run_tests_mb(test_name, handled); join
         if (!handled) fork run_tests_lock(test_name, handled); join
         if (!handled) fork run_tests_keep(test_name, handled); join
+        if (!handled) fork run_tests_meet(test_name, handled); join
+        if (!handled) fork run_tests_ded(test_name, handled); join
+        if (!handled) fork run_tests_rst(test_name, handled); join
         if (!handled) $fatal(1, "unknown test %s", test_name);
       end
     endcase
