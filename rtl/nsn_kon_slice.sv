@@ -169,6 +169,8 @@ module nsn_kon_slice
   logic                     decide_write;
   logic                     rep_gone;
   logic                     resume_lost;
+  logic                     resume_run;
+  logic                     resume_cut;
   logic                     decide_now;
   logic                     resume_release;
 
@@ -186,6 +188,7 @@ module nsn_kon_slice
   logic                     hold_nxt;
   logic                     part_rst_r;
   logic                     part_rst_nxt;
+  logic                     part_rst;
   logic                     seq_start_r;
   logic                     seq_resume_r;
   logic                     seq_abort_r;
@@ -241,12 +244,20 @@ module nsn_kon_slice
   // ==========================================================================
   // The repair flag falls one edge after the repair reset and its copy two
   // edges after it, and the clocks resume two edges after the clock stop
-  // falls. Taking both up to the first cycle after the release therefore
-  // catches every reset up to the first cycle after the decision before the
-  // first partition clock edge.
+  // falls. Taking both up to the first cycle after the release catches
+  // every reset up to the second cycle after the decision with the clocks
+  // still stopped.
   assign rep_gone       = i_rep_lost || !i_rep_rst_copy_n;
   assign resume_lost    = (state_r == IF_RESUME) && stop_q_r && rep_gone;
   assign resume_release = (state_r == IF_RESUME) && clk_stop_r && wait_over && !resume_lost;
+
+  // A reset in the third cycle after the decision clears the repairs at the
+  // edge before the first partition clock edge, too late for any flop to
+  // stop that edge. The flag, a flop, then drives the partition reset
+  // directly in that cycle, and the fence stays closed so that the reset
+  // rule holds the partition from the next cycle on.
+  assign resume_run     = (state_r == IF_RESUME) && !stop_q_r;
+  assign resume_cut     = resume_run && i_rep_lost && i_fence_ack;
 
   // A completed slice is decided only once every OTP response taken so far
   // has reached the double-bit flag.
@@ -444,18 +455,28 @@ module nsn_kon_slice
       // The clocks stay stopped for the hold, then resume. A repair lost up
       // to the first cycle after the release fails the slice with the fence
       // still closed, and the reset reaches the partition before its first
-      // clock edge. A fence still in reset ignores the open, so it is
-      // repeated. A completed slice ends only with the decoder idle, so a
-      // response taken before its end is seen before a session wrap.
+      // clock edge. A repair lost one cycle later leaves the slice's result
+      // alone, but the slice ends with the fence closed and asks for the
+      // load. The open is asked for from the cycle of the first partition
+      // clock edge on and repeated, because a fence in reset ignores it.
+      // The slice ends only once the fence has opened, because the copy of
+      // the fence reset is two edges late. A completed slice also waits for
+      // the decoder, so a response taken before its end is seen before a
+      // session wrap.
       IF_RESUME: begin
         if (resume_lost) begin
           state_nxt     = IF_PRST;
           skip_nxt      = FIN_DONE;
           wait_left_nxt = (i_cfg.part_rst_cycles == '0) ? WDOG_W'(1)
                                                          : WDOG_W'(i_cfg.part_rst_cycles);
-        end else if (!clk_stop_r) begin
+        end else if (resume_cut) begin
+          finish      = 1'b1;
+          finish_kind = skip_r;
+          recover     = 1'b1;
+          reload_now  = 1'b1;
+        end else if (resume_run) begin
           o_fence_open = 1'b1;
-          if (i_axi_rst_copy_n && (i_dec_idle || (skip_r != FIN_DONE))) begin
+          if (!i_fence_ack && i_axi_rst_copy_n && (i_dec_idle || (skip_r != FIN_DONE))) begin
             finish      = 1'b1;
             finish_kind = skip_r;
           end
@@ -464,15 +485,16 @@ module nsn_kon_slice
 
       // With the repair lost the fence stays closed once the clocks run, and
       // the key-on manager loads the repair before it releases the reset.
+      // As in the resume, the slice ends only once the fence has opened.
       IF_PRST: begin
-        if (i_rep_lost && !clk_stop_r) begin
+        if (i_rep_lost && !clk_stop_r && i_fence_ack) begin
           finish      = 1'b1;
           finish_kind = FIN_DONE;
           recover     = 1'b1;
           reload_now  = 1'b1;
         end else if (wait_over) begin
           o_fence_open = 1'b1;
-          if (i_axi_rst_copy_n) begin
+          if (!i_fence_ack && i_axi_rst_copy_n) begin
             finish      = 1'b1;
             finish_kind = FIN_DONE;
           end
@@ -687,12 +709,10 @@ module nsn_kon_slice
                                             IF_SETTLE, IF_DECIDE, IF_RESUME, IF_PRST};
 
   // The request rises only with the grant low, as for a key-on run. Shift
-  // power is over once the clock stop is released, so a fence held in
-  // reset is waited for without the token, which falls at the edge it would
-  // fall at with the fence out of reset. A repair lost after the release
-  // finds the token already released, and it stays so in the partition
-  // reset.
-  assign fence_wait    = ((state_r == IF_RESUME) && !clk_stop_r)
+  // power is over once the clocks resume, so the token falls with the first
+  // open of the fence, and a fence held in reset is waited for without it.
+  // A failing slice keeps it until its reset hold is over.
+  assign fence_wait    = resume_run
                          || ((state_r == IF_PRST) && (wait_over || !pwr_req_r));
   assign pwr_req_nxt   = ((state_nxt == IF_TOKEN) && (pwr_req_r || !i_pwr_gnt))
                          || (in_slice_nxt && (state_nxt != IF_TOKEN) && !fence_wait);
@@ -736,6 +756,10 @@ module nsn_kon_slice
   // partition as outside a run.
   assign hold_nxt      = !recover && (in_slice_nxt || (hold_r && i_fence_ack));
   assign seq_abort_nxt = (state_nxt == IF_ABORT);
+
+  // The slice's own reset is released with the fence opening, one edge
+  // before the slice ends.
+  assign part_rst      = (part_rst_r && i_fence_ack) || resume_cut;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -883,7 +907,7 @@ module nsn_kon_slice
   assign o_clk_stop                 = clk_stop_r;
   assign o_se_off                   = se_off_r;
   assign o_part_hold                = hold_r;
-  assign o_part_rst                 = part_rst_r;
+  assign o_part_rst                 = part_rst;
   assign o_if_pass_rail             = pass_rail_r;
   assign o_if_fail_rail             = fail_rail_r;
   assign o_if_toggle                = toggle_r;
@@ -962,7 +986,23 @@ module nsn_kon_slice
     ((state_r == IF_DECIDE) && rep_gone) || resume_lost |=> part_rst_r && (state_r == IF_PRST));
 
   a_rep_lost_closed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) resume_lost |-> !o_fence_open);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    resume_lost || resume_cut |-> !o_fence_open);
+
+  // fence still closed at the first partition clock edge
+  a_closed_first_edge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    resume_run && $past(stop_q_r) |-> i_fence_ack);
+
+  // repair lost at that edge: reset, fence handed over closed
+  a_rep_lost_cut :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    resume_run && i_rep_lost && i_fence_ack |-> part_rst && !hold_nxt && reload_now);
+
+  // a slice ends with its fence open or handed over closed
+  a_end_opened :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    finish && (state_r inside {IF_RESUME, IF_PRST}) |-> !i_fence_ack || recover);
 
   a_reload_fenced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1592,9 +1592,9 @@ localparam int unsigned IFT_LAT_FETCH  = 1;
 localparam int unsigned IFT_LAT_CHECK  = 2;
 localparam int unsigned IFT_LAT_TOKEN  = 1;
 localparam int unsigned IFT_LAT_DRAIN  = 1;
-localparam int unsigned IFT_LAT_ACK    = 5;
-localparam int unsigned IFT_LAT_STOP   = 4;
-localparam int unsigned IFT_LAT_TM     = 37;
+localparam int unsigned IFT_LAT_ACK    = 10;
+localparam int unsigned IFT_LAT_STOP   = 8;
+localparam int unsigned IFT_LAT_TM     = 41;
 
 // Image words read before the first slice: descriptor and initial seed
 localparam int unsigned IFT_DESC_WORDS = 18;
@@ -2065,7 +2065,7 @@ task automatic test_ift_abort_phases();
 endtask
 
 // An abort with test mode high and before the first save edge: the clocks
-// must resume no later than the edge at which o_pwr_req falls. The other
+// must resume at the edge at which o_pwr_req falls. The other
 // abort tests print these edges and leave the order to this one.
 task automatic test_ift_abort_resume();
   int unsigned a;
@@ -2088,8 +2088,8 @@ task automatic test_ift_abort_resume();
     $display("RESULT: %s with test mode high: clocks stopped after edge %0d, resumed at edge %0d, o_pwr_req fell at edge %0d",
              pin ? "i_sm_abort" : "CTRL.ABORT", ift_last_func[a][0], ift_resume_edge[a],
              ift_fall_edge[a]);
-    if (ift_resume_edge[a] != ift_fall_edge[a] + 1) begin
-      fail($sformatf("%s: first functional edge %0d, expected one edge after o_pwr_req fell at edge %0d",
+    if (ift_resume_edge[a] != ift_fall_edge[a]) begin
+      fail($sformatf("%s: first functional edge %0d, expected at the edge o_pwr_req fell, %0d",
                      pin ? "i_sm_abort" : "CTRL.ABORT", ift_resume_edge[a], ift_fall_edge[a]));
     end
     ift_expect_status("after the abort", 32'h0001_00F3, 32'(REASON_ABORT) << IF_ST_REASON_LSB);
@@ -2422,7 +2422,7 @@ task automatic test_ift_axi_rst_decide();
   end else begin
     $display("RESULT: fence reset held: token released at edge %0d, first functional edge %0d",
              ift_fall_edge[a], ift_resume_edge[a]);
-    if (ift_resume_edge[a] != ift_fall_edge[a] + 1) begin
+    if (ift_resume_edge[a] != ift_fall_edge[a]) begin
       fail($sformatf("first functional edge %0d, o_pwr_req fell at edge %0d",
                      ift_resume_edge[a], ift_fall_edge[a]));
     end

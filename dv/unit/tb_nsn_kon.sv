@@ -1659,12 +1659,13 @@ module tb_nsn_kon;
   // Holds the fence reset from scan enable off, before the decision, for
   // hold cycles, and checks the slice while the fence stays in reset: the
   // clocks run, the token is released when it would be with the fence out
-  // of reset (one cycle after the clock stop falls, or part_rst_cycles
-  // after it in a failing slice), and the slice stays open with no result.
+  // of reset (two cycles after the clock stop falls, with the first open,
+  // or part_rst_cycles after it in a failing slice), and the slice stays
+  // open with no result.
   task automatic hold_fence_reset(int unsigned hold, bit failing);
     int unsigned k;
     int unsigned release_after;
-    release_after = failing ? int'(cfg.part_rst_cycles) : 1;
+    release_after = failing ? int'(cfg.part_rst_cycles) : 2;
     k = 0;
     while (!se_off && k < 5_000) begin
       step();
@@ -1708,6 +1709,73 @@ module tb_nsn_kon;
     end
   endtask
 
+  // Drops the fence reset in cycle at after the decision of a passing slice,
+  // before the fence opens, for 20 cycles. The fence ignores the open, the
+  // slice waits without the token and without a partition reset, and it
+  // ends with the slice's result two edges after the fence has opened. A
+  // slice left open is reported and the block is reset.
+  task automatic fence_reset_resume(int unsigned at);
+    int unsigned k;
+    int          after;
+    int          t_drop;
+    int          t_up;
+    bit          tm_d;
+    begin_if_case($sformatf("in-field: fence reset in cycle %0d after a passing decision", at));
+    enable_if();
+    tm_d  = 1'b0;
+    after = -1;
+    k     = 0;
+    while (after != int'(at) && k < 5_000) begin
+      step();
+      #4;
+      if (tm_d && !test_mode) begin
+        after = 0;
+      end else if (after >= 0) begin
+        after++;
+      end
+      tm_d = test_mode;
+      k++;
+    end
+    if (after != int'(at) || !u_dut.fence_ack) begin
+      fail($sformatf("cycle %0d after the decision not reached with the fence closed", at));
+    end
+    axi_rst_n = 1'b0;
+    t_drop    = int'(cycles);
+    step(20);
+    if (!u_dut.fence_ack || !if_status.in_slice || toggles != 0 || pwr_req || clk_stop
+        || !part_rst_n) begin
+      fail({"fence reset after the decision: ", stamps()});
+    end
+    axi_rst_n = 1'b1;
+    t_up      = int'(cycles);
+    k         = 0;
+    while (if_status.in_slice && k < 100) begin
+      step();
+      k++;
+    end
+    $display("tb_nsn_kon: fence reset in cycle %0d after the decision: drop %0d, release %0d, fence open %0d, slice end %0d",
+             at, t_drop, t_up, t_open, int'(cycles));
+    if (if_status.in_slice) begin
+      fail({"slice left open by the fence reset: ", stamps()});
+      block_reset();
+      wait_state(ST_IDLE, 100);
+      step(50);
+      return;
+    end
+    if (t_open <= t_up || t_open > t_up + 2 || int'(cycles) > t_open + 3) begin
+      fail({"fence open or slice end late after the fence reset: ", stamps()});
+    end
+    wait_record();
+    if (toggles != 1 || if_status.slices != 1 || !if_status.last_pass || !if_pass_rail
+        || rst_slice != 0 || !part_rst_n || u_dut.fence_ack) begin
+      fail({"passing slice under the fence reset: ", stamps()});
+    end
+    wait_slices(1);
+    expect_pass_slice();
+    disable_if();
+    wait_if_end();
+  endtask
+
   // the slice before the abort passed and stays the last result
   task automatic expect_last_kept(int unsigned slices, int unsigned toggles_want);
     if (!if_status.result_valid || !if_status.last_pass || if_status.slices != slices
@@ -1734,7 +1802,11 @@ module tb_nsn_kon;
   localparam int unsigned REP_AT_HOLD_COPY  = 9;
   localparam int unsigned REP_AT_LAST_RST   = 10;
   localparam int unsigned REP_AT_RELEASE    = 11;
+  localparam int unsigned REP_AT_FIRST_RST  = 12;
 
+  // A repair reset in the cycle before the first partition clock edge
+  // leaves the slice passing, and the loss ends the session as outside a
+  // slice, but the partition still never runs on the cleared repairs.
   task automatic rep_lost_case(int unsigned at, string name);
     int unsigned k;
     int unsigned loads_before;
@@ -1742,8 +1814,10 @@ module tb_nsn_kon;
     bit          tm_d;
     bit          stop_d;
     bit          lag;
+    bit          passes;
     int          after;
     begin_if_case({"in-field: repair lost ", name});
+    passes = (at == REP_AT_FIRST_RST);
     if (at == REP_AT_PRST) begin
       ifm_fail_slice = 0;
     end
@@ -1780,6 +1854,7 @@ module tb_nsn_kon;
         REP_AT_HOLD_COPY:  hit = (after == 1) && clk_stop;
         REP_AT_LAST_RST:   hit = (after == 2) && clk_stop;
         REP_AT_RELEASE:    hit = (after == 3) && stop_d && !clk_stop && !test_mode;
+        REP_AT_FIRST_RST:  hit = (after == 3) && stop_d && !clk_stop && !test_mode;
         default:           hit = !part_rst_n && !clk_stop && if_status.in_slice;
       endcase
       tm_d   = test_mode;
@@ -1793,7 +1868,8 @@ module tb_nsn_kon;
     // As in the repair chain, the flag can fall one edge after the reset.
     // With the flag held past the copy's delay, only the copy of the reset
     // shows the loss.
-    lag       = (at == REP_AT_DECIDE_RST) || (at == REP_AT_HOLD_RST) || (at == REP_AT_LAST_RST);
+    lag       = (at == REP_AT_DECIDE_RST) || (at == REP_AT_HOLD_RST) || (at == REP_AT_LAST_RST)
+                || (at == REP_AT_FIRST_RST);
     rep_rst_n = 1'b0;
     if (at == REP_AT_HOLD_COPY) begin
       flag_hold = 1'b1;
@@ -1833,7 +1909,8 @@ module tb_nsn_kon;
                      cfg.part_rst_cycles));
     end
     expect_if_end(RSN_REP_LOAD, 1'b1, 1'b1);
-    if (!if_status.result_valid || if_status.last_pass || if_status.slices != 1 || toggles != 1) begin
+    if (!if_status.result_valid || if_status.last_pass != passes || if_status.slices != 1
+        || toggles != 1) begin
       fail($sformatf("slice result: valid %0b pass %0b slices %0d toggles %0d",
                      if_status.result_valid, if_status.last_pass, if_status.slices, toggles));
     end
@@ -2729,7 +2806,7 @@ module tb_nsn_kon;
       fail("drain acknowledge not seen");
     end
     abort_now(1'b0);
-    expect_abort_within("with the drain acknowledge", 1'b0, 8);
+    expect_abort_within("with the drain acknowledge", 1'b0, 10);
     wait_if_end();
     expect_skip(1'b1);
     expect_if_end(RSN_ABORT, 1'b0, 1'b1);
@@ -2745,7 +2822,7 @@ module tb_nsn_kon;
       fail("clock stop case: test mode already high");
     end
     abort_now(1'b0);
-    expect_abort_within("with the clocks stopped", 1'b0, 6);
+    expect_abort_within("with the clocks stopped", 1'b0, 8);
     wait_if_end();
     expect_skip(1'b1);
     expect_if_end(RSN_ABORT, 1'b0, 1'b1);
@@ -2760,7 +2837,7 @@ module tb_nsn_kon;
     wait_slices(1);
     wait_go();
     abort_now(1'b0);
-    expect_abort_within("before the save", 1'b0, 39);
+    expect_abort_within("before the save", 1'b0, 41);
     wait_if_end();
     expect_skip(1'b1);
     expect_if_end(RSN_ABORT, 1'b0, 1'b1);
@@ -2773,7 +2850,7 @@ module tb_nsn_kon;
     wait_slices(1);
     wait_go();
     abort_now(1'b1);
-    expect_abort_within("before the save with the sequencer hung", 1'b1, 39);
+    expect_abort_within("before the save with the sequencer hung", 1'b1, 41);
     wait_if_end();
     expect_skip(1'b1);
     expect_if_end(RSN_ABORT, 1'b0, 1'b1);
@@ -3110,7 +3187,13 @@ module tb_nsn_kon;
     rep_lost_case(REP_AT_HOLD_COPY, "seen by the reset copy alone, reset in the first cycle after the decision");
     rep_lost_case(REP_AT_LAST_RST, "one edge after a repair reset in the second cycle after the decision");
     rep_lost_case(REP_AT_RELEASE, "in the first cycle after the clock stop release");
+    rep_lost_case(REP_AT_FIRST_RST, "one edge after a repair reset in the third cycle after the decision");
     rep_lost_case(REP_AT_PRST, "in the reset of a failing slice");
+
+    // fence reset in the hold and at the resume of a passing slice
+    fence_reset_resume(1);
+    fence_reset_resume(2);
+    fence_reset_resume(3);
 
     begin_case("key-on run after in-field testing");
     pulse_reg_start(1'b0);
