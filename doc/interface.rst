@@ -331,7 +331,8 @@ in the same shift phase.
 
 The ring ``r`` has 64 stages. At each step
 
-``r_next[i] = r[(i - 1) mod 64] ^ XOR of r[j] over the feedback pairs (i, j)``
+``r_next[i] = r[(i - 1) mod 64] ^ XOR of r[j] over the feedback pairs (i,
+j)``
 
 plus, in compression mode, a tester input on each injection stage. The
 feedback pairs and injection stages are in the generated table
@@ -560,8 +561,8 @@ A run starts on the first of these events while no run is in progress:
 * a write of CTRL.START (OTP or register run, by CTRL.CFG_SRC);
 * the TAP start (section 13).
 
-A start event during a run is ignored; an APB start during a run is refused
-with PSLVERR.
+A start event during a run is ignored. An APB start during a run, or in a
+cycle in which a run is starting (section 13.3), is refused with PSLVERR.
 
 8.2 Sequence
 ------------
@@ -640,9 +641,11 @@ The start watchdog counts from the start event to the grant and expires at
 START_WDOG cycles. The run watchdog counts from the grant to o_done and
 expires at RUN_WDOG cycles. An expiry aborts the sequencer, which finishes
 capture pulses already started. A verdict is always given within
-START_WDOG + RUN_WDOG + part_rst_cycles + 64 cycles of the start event,
-where part_rst_cycles is the largest value in force during the run (0
-taken as 1).
+START_WDOG + RUN_WDOG + part_rst_cycles + 64 cycles of the cycle in which
+the key-on manager takes the start, where part_rst_cycles is the largest
+value in force during the run (0 taken as 1). A start that meets an abort
+of another request is taken (section 12.3), and a kept start is taken when
+the chain is free (section 15.12).
 
 The six instances of a chip share one token, so an instance may wait for
 five runs of the others before its grant. The start limit must therefore
@@ -924,7 +927,10 @@ bank. APB takes the bank in the first cycle of its access phase, and a TAP
 access pending in that cycle is performed in the next one, so a TAP access
 waits at most one cycle. The outcome when requests meet on one resource is
 listed below. A row naming an APB and a TAP request applies when the TAP
-access is pending in the first cycle of the APB access phase.
+access is pending in the first cycle of the APB access phase. A row
+naming a pin applies when the pin's event reaches the key-on manager in
+the same cycle as the other request. An APB write reaches it one cycle
+after its access phase.
 
 =================================== ==========================================
 Requests                            Outcome
@@ -932,8 +938,11 @@ Requests                            Outcome
 CTRL.START and CTRL.ABORT together  abort wins, no run starts
 APB start and i_sm_start same cycle APB start is taken, the other is ignored
 Start event during a run            ignored (APB: PSLVERR)
-Abort with no run                   ignored, unless a start is kept
-                                    (section 15.12)
+Abort with no run                   ignored, unless a start is kept from
+                                    an earlier cycle (section 15.12)
+Start and abort of other requests   with no run in progress and both
+                                    reaching the key-on manager in one cycle,
+                                    the abort is ignored and the run starts
 Descriptor load and CFG write       CFG write refused, run is busy
 MBIST descriptor and MB_CFG write   MB_CFG write refused, run is busy
 APB and TAP write one register      both are performed, APB first, so the
@@ -1083,6 +1092,13 @@ ATE_CTRL COMP_ENTER or COMP_EXIT  a run is in progress or starting, an APB
 REG_ACCESS or ATE_CTRL            lockout (section 13.4)
 ================================= ============================================
 
+A run is starting in the cycle in which a start event of i_pwr_good,
+i_sm_start or the TAP reaches the key-on manager, and while a start is kept
+(section 15.12). STATUS.BUSY covers those cycles, so a write of CTRL.START,
+IF_CTRL.ENABLE, a configuration register or a command whose access phase
+falls in one of them completes with PSLVERR, and a start request is never
+both accepted and dropped.
+
 13.4 Lockout
 ------------
 
@@ -1169,16 +1185,18 @@ cleared, descriptor, initial seed and static mask fetched again). In-field
 testing is LBIST only.
 
 In-field testing is enabled by writing IF_CTRL.ENABLE with 1. The write is
-accepted only when no key-on run is in progress or starting, the last
-key-on run has passed (STATUS.DONE and STATUS.PASS), no compression
-session is active and in-field testing is not already enabled. Otherwise
-it completes with PSLVERR and changes nothing. A TAP write of IF_CTRL
-follows the same rule, and once in-field testing is enabled the TAP is
-locked out, so only APB can disable it. The first session starts at once. Its
-descriptor must be valid, have comp_mode clear and a shift length of at
-most SAVE_DEPTH, otherwise the session ends with an in-field fail
-(DESC_DED, or DESC_INVALID for the other cases) before any slice touches
-the partition. The first slice starts when the descriptor is loaded.
+accepted only when no key-on run is in progress or starting (section 13.3),
+the last key-on run has passed (STATUS.DONE and STATUS.PASS), no
+compression session is active and in-field testing is not already enabled.
+Otherwise it completes with PSLVERR and changes nothing. A TAP write of
+IF_CTRL follows the same rule, and once in-field testing is enabled the TAP
+is locked out, so only APB can disable it. The first session starts at
+once. Its descriptor must be valid, have comp_mode clear and a shift
+length of at most SAVE_DEPTH, otherwise the session ends with an in-field
+fail (DESC_DED, or DESC_INVALID for the other cases) before any slice
+touches the partition. An enable accepted while the repair-loaded flag
+falls ends the session with in-field fail REP_LOAD, and no slice runs. The
+first slice starts when the descriptor is loaded.
 
 A period timer counts IF_PERIOD i_clk cycles from one slice start (the
 token request) to the next. A slice starts when the timer has expired and
@@ -1202,11 +1220,11 @@ Step Action
 2    The fence closes. A drain that has not acknowledged IF_DRAIN_LIMIT
      cycles after the close request reopens the fence, releases the
      token and skips the slice.
-3    Once the fence has acknowledged, the functional clocks of all four
-     domains stop at the same i_clk edge. Test mode rises at the first
-     edge after that one, so no domain sees an edge with test mode high
-     other than the shift and capture pulses, and scan enable rises after
-     a settle-only window (section 5.2).
+3    Once the fence has acknowledged in two consecutive cycles, the
+     functional clocks of all four domains stop at the same i_clk edge.
+     Test mode rises at the first edge after that one, so no domain sees
+     an edge with test mode high other than the shift and capture pulses,
+     and scan enable rises after a settle-only window (section 5.2).
 4    Save shift: L shift edges at the save divide S (IF_CTRL.SAVE_DIV).
      The scan-out samples are written to nsn_sav, one 128-bit word per
      edge, and fold into the write CRC. They never reach the MISR. The
@@ -1227,8 +1245,8 @@ Step Action
      compare of the slice and the CRC compare are decided.
 8    A passing slice (every compare of the slice equal, CRCs equal, no
      double-bit error, repair-loaded flag set): the functional clocks
-     resume at one i_clk edge, the fence opens at or after that edge and
-     the token is released. Any other outcome asserts the partition
+     resume at one i_clk edge, and the fence opens and the token is
+     released at that edge. Any other outcome asserts the partition
      reset before the clocks resume, holds it for part_rst_cycles (0
      taken as 1), then opens the fence and releases the token.
 ==== ================================================================
@@ -1244,27 +1262,34 @@ it. The in-field flag that holds it off is cleared by i_rst_n, so a reset
 of the block still resets the partition as section 4 states.
 
 The partition must never run on cleared repair registers. A slice in which
-the repair-loaded flag (MB_STATUS.LOADED) falls in any cycle from the fence
-close request up to and including the second cycle after the decision of
-step 7 therefore fails with reason REP_LOAD, and so does a slice that an
-abort or the slice watchdog has skipped after its clocks stopped. Such a
-slice is completed, so o_if_toggle changes and IF_SLICES counts it. The
-clock stop of a passing slice is released at the end of the decision
-cycle, and the first functional clock edge ends the second cycle after it,
-because the clock enable of each domain is registered ahead of its clock
-gate. LOADED falls one i_clk edge after the synchronized repair reset, so
-the slice also takes a repair reset in the decision cycle or in the cycle
-after it as a fall. In every case the partition reset is asserted before
-the first functional clock edge and the fence stays closed. Once the
-clocks run, the slice ends and releases the token with the fence still
-closed, so the rule of section 4 keeps the partition in reset. The key-on manager then loads the repair
-records from OTP, holds the partition reset for part_rst_cycles and opens
-the fence, with the key-on rails at fail and reason REP_LOAD (section
-15.10). A fall while a failing slice holds the partition reset ends the
-slice in the same way. A fall in the token wait, or in a drain that
-reaches its limit, ends the session before the clocks stop, and a fall
-in the third cycle after the decision of a passing slice or later finds
-the partition running. These cases are handled as a fall outside a slice.
+the repair-loaded flag (MB_STATUS.LOADED) falls in any cycle from the
+fence close request up to and including the third cycle after the decision
+of step 7 therefore fails with reason REP_LOAD, and so does a slice that
+an abort or the slice watchdog has skipped after its clocks stopped. Such
+a slice is completed, so o_if_toggle changes and IF_SLICES counts it. The
+clock stop of a passing slice is held for two cycles after the decision
+cycle and released at the end of the second, and the first functional
+clock edge ends the fourth cycle after the decision, because the clock
+enable of each domain is registered ahead of its clock gate. The slice
+reads the repair reset through a copy taken two i_clk edges after the
+synchronized reset, so it takes a repair reset from the decision cycle up
+to the second cycle after it as a fall. In every case the partition reset
+is asserted before the first functional clock edge and the fence stays
+closed. A repair reset in the third cycle after the decision is seen by
+neither in time, but LOADED has fallen by the fourth cycle and asserts the
+partition reset before the first functional clock edge. The slice then
+ends with its own result and the fence closed, and the session ends with
+in-field fail REP_LOAD as for a fall outside a slice. Once the clocks run,
+the slice ends and releases the token with the fence still closed, so the
+rule of section 4 keeps the partition in reset. The key-on manager then
+loads the repair records from OTP, holds the partition reset for
+part_rst_cycles and opens the fence, with the key-on rails at fail and
+reason REP_LOAD (section 15.10). A fall while a failing slice holds the
+partition reset ends the slice in the same way. A fall in the token wait,
+or in a drain that reaches its limit, ends the session before the clocks
+stop, and a fall in the fourth cycle after the decision of a passing slice
+or later finds the partition running. These cases are handled as a fall
+outside a slice.
 
 The token covers shift power only, so step 8 releases it at the same
 i_clk edge whether or not the fence can open. A fence held in reset by
@@ -1275,9 +1300,10 @@ reset stays asserted. The wait has no limit of its own and the slice
 watchdog does not act on it, so it lasts as long as the SoC holds
 i_axi_rst_n low. Its cycles are not part of the hold time of section
 14.4. The fence opens at the third i_clk edge after i_axi_rst_n rises
-(two for the reset synchronizer, one for the open), and the slice then
-ends. o_if_toggle changes, the rails and IF_STATUS take the slice's
-result, and the next slice starts no earlier than that. Other instances
+(two for the reset synchronizer, one for the open), and the slice ends
+two edges later, when the block's copy of the reset has risen. o_if_toggle
+changes, the rails and IF_STATUS take the slice's result, and the next
+slice starts no earlier than that. Other instances
 can take the token meanwhile.
 
 14.3 Rules for the partition
@@ -1378,7 +1404,7 @@ Double-bit error in the descriptor session ends with in-field fail DESC_DED
                                    before any slice
 CRC mismatch on restore            partition reset, in-field fail CRC
 Repair-loaded flag falls from the  partition reset before the clocks
-fence close request to the second  resume, repair loaded before the reset
+fence close request to the third   resume, repair loaded before the reset
 cycle after the decision, or in    is released, in-field fail REP_LOAD
 the partition reset of a failing   (section 14.2)
 slice
@@ -1407,9 +1433,12 @@ TRST* or TLR while enabled         no effect on in-field testing, during or
 The abort is i_sm_abort or CTRL.ABORT. The slice watchdog counts
 IF_SLICE_LIMIT cycles from the grant until the sequencer ends the restore
 shift (step 6), once the last unload has reached the compare. Steps 7 and 8
-take at most post_settle (0 taken as 1) + 3 further cycles up to the first
-functional clock edge and are not watched: the settle, the decision cycle
-and the two cycles from the clock-stop release to that edge (section 14.2).
+take at most post_settle (0 taken as 1) + 5 further cycles up to the first
+functional clock edge and are not watched: the settle, the decision cycle,
+the two hold cycles and the two cycles from the clock-stop release to that
+edge (section 14.2). The decision and the end of a completed slice also
+wait while an OTP response taken before them is still being checked, up
+to three cycles after the last one taken.
 Two more limits keep a slice bounded when the sequencer stops answering. A
 sequencer that has not reported an abort before the first save edge within
 32 cycles is left behind as the slice is skipped, and a slice cut by the
@@ -1434,18 +1463,15 @@ Descriptor fetch, or wait for the period     1          2
 Descriptor check                             2          3
 Token wait                                   1          2
 Drain, no acknowledge in that cycle          1          2
-Drain, acknowledge in that cycle             5          6
-Clocks stopped, test mode low                4          5
-Test mode high, before the first save edge   37         38
+Drain, acknowledge in that cycle             10         11
+Clocks stopped, test mode low                8          9
+Test mode high, before the first save edge   41         42
 ============================================ ========== ==========
 
 After the clocks have stopped, the partition is not reset, and its first
-functional edge comes one i_clk edge after the edge at which o_pwr_req
-falls, as at the end of a passing slice. The token covers shift power
-only, so its release one edge ahead of the first functional edge is
-harmless. The last bound includes the
-32 cycles after which a sequencer that has not reported the abort is left
-behind.
+functional edge comes at the edge at which o_pwr_req falls, as at the end
+of a passing slice. The last bound includes the 32 cycles after which a
+sequencer that has not reported the abort is left behind.
 
 Seed, golden and mask records are read from the OTP ahead of their
 patterns, as far as the stream FIFOs allow, so a record can be read during
@@ -1454,12 +1480,12 @@ double-bit error is flagged when the record is read, whichever slice uses
 the record. A read from the token request of a slice up to its decision
 fails that slice, with the restore and the partition reset. A read after
 the decision of a slice, or before the first token request of a session,
-is known before the next slice starts, so in-field testing ends before
-the next token request and the partition sees no fence close, clock stop
-or reset. A slice already decided still ends with its own result, its
-o_if_toggle change and its count in IF_SLICES. Then the rails return to
-rest, IF_CTRL.ENABLE clears, IF_STATUS.FAIL is set and LAST_REASON reads
-STREAM_DED.
+ends in-field testing before the next token request, because a token
+request waits until every OTP response taken so far has been checked. The
+partition then sees no fence close, clock stop or reset. A slice already
+decided still ends with its own result, its o_if_toggle change and its
+count in IF_SLICES. Then the rails return to rest, IF_CTRL.ENABLE clears,
+IF_STATUS.FAIL is set and LAST_REASON reads STREAM_DED.
 
 14.6 Registers
 --------------
@@ -1786,7 +1812,8 @@ A run with MBIST content has at most two passes:
 
 The length of a pass over memory set S, in cycles, is
 
-``T(S) = 1 + sum over groups g [ B x (sum of E_e) + M_g + 2 ] + 2 + MBIST_LAT``
+``T(S) = 1 + sum over groups g [ B x (sum of E_e) + M_g + 2 ] + 2 +
+MBIST_LAT``
 
 where B is the number of selected backgrounds, M_g the memories of S in
 group g, and E_e is D_g x (COUNT_e + 1), the group's addresses times the
@@ -2031,22 +2058,29 @@ above NUM_MEMS are unmapped. The value read from REP_WIN bits outside the
 fields of the record (section 15.4) and from MB_CFG5 fields of memories at
 or above NUM_MEMS is not specified.
 
-STATUS.BUSY is set during a run, as o_busy is, and also while a repair load
-outside a run or a readout holds the chain. For a load outside a run it is
-set from the cycle in which the load falls due, one cycle before the state
-reaches LOAD. CTRL.START and ATE_CTRL starts, IF_CTRL.ENABLE, configuration
-writes and commands are refused while it is set. o_busy shows runs alone,
-so it is never high together with o_done, and a readout after a run leaves
-o_done and the rails as they are.
+STATUS.BUSY is set during a run, as o_busy is, and also while a repair
+load outside a run or a readout holds the chain. For a load outside a run
+it is set from the cycle in which the load falls due, one cycle before the
+state reaches LOAD. It is also set while a start is kept and in the cycle
+in which a start event reaches the key-on manager. CTRL.START and ATE_CTRL
+starts, IF_CTRL.ENABLE, configuration writes and commands are refused
+while it is set. o_busy shows runs alone, so it is never high together
+with o_done, and a readout after a run leaves o_done and the rails as they
+are.
 
 A start event of i_sm_start or i_pwr_good that arrives during a repair load
 outside a run or a readout is kept, and the run starts when the chain is
-free. A kept start runs with the source of its own event, also when a
-refused APB start reached the key-on manager in the same cycle. CTRL.ABORT
-or a rise of i_sm_abort cancels a kept start, and no run or verdict
-follows. An ATE_CTRL start that reaches the key-on manager as a load falls
-due is kept in the same way, and an ATE_CTRL abort, TRST* or
-Test-Logic-Reset also cancels it (section 13.3).
+free. A kept start runs with the source of its own event. An APB or
+ATE_CTRL start that the register bank accepted and that reaches the key-on
+manager as a load falls due or a readout begins is kept in the same way and
+runs after the load with STATUS.SOURCE 2 or 3 and its CFG_SRC. Of starts
+that reach the key-on manager in one cycle the APB start is kept, and a
+start that arrives while one is kept is ignored.
+CTRL.ABORT or a rise of i_sm_abort cancels a kept start, and no run or
+verdict follows. An ATE_CTRL abort, TRST* or Test-Logic-Reset also cancels
+a kept start of the TAP (section 13.3). An abort cancels only a start kept
+in an earlier cycle, never a start of another request that reaches the
+key-on manager in the same cycle (section 12.3).
 
 Two verdict reasons are added to section 8.3: 14 MBIST (a memory with
 status 4 or 5, or a marked-read check failed) and 15 REP_LOAD (the repair
@@ -2058,9 +2092,9 @@ A REP_CTRL load or readout command that the register bank has accepted
 reaches the key-on manager one cycle later. When in that cycle a rise of
 i_sm_start, a rise of i_pwr_good with autostart, an abort, or a repair
 load that has fallen due (the loaded flag fell in the cycle of the write)
-reaches it as well, or a start reached it in the cycle before, that start,
-abort or load goes ahead as if the command had not been written, the
-command is dropped and MB_STATUS.CMD_DROPPED is set. No other state changes. CMD_DROPPED clears on i_rst_n or by W1C.
+reaches it as well, that start, abort or load goes ahead as if the command
+had not been written, the command is dropped and MB_STATUS.CMD_DROPPED is
+set. No other state changes. CMD_DROPPED clears on i_rst_n or by W1C.
 During a compression session of the TAP an APB load command is refused
 with PSLVERR, as CTRL.START is; a load command of the TAP during an APB
 session is taken, as an ATE_CTRL start is.

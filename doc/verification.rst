@@ -129,6 +129,34 @@ keep_seed_abort         CTRL.ABORT and i_sm_abort while the run waits in
                         latency of 300 cycles: reason ABORT, no token
                         request, no test mode, PAT_DONE 0, then a run that
                         matches the model
+meet_start_sm,          a rise of i_sm_start, or of i_pwr_good with
+meet_start_pwr          autostart, swept around the access phase of an APB
+                        register-run start. The write is refused with
+                        PSLVERR from the cycle in which the key-on manager
+                        takes the pin start, and otherwise taken with the
+                        pin start ignored. Exactly one run follows, with the
+                        source of the request taken and the model's verdict
+meet_enable_sm,         the same pins swept around an IF_CTRL.ENABLE write
+meet_enable_pwr         after a passing key-on run. Either the enable is
+                        refused with PSLVERR and the pin's run passes, or
+                        in-field testing is enabled and the start is
+                        refused with START_REFUSED, never both
+meet_rep_start,         an i_rep_rst_n pulse with the partition running,
+meet_rep_enable         swept around an APB CTRL.START or IF_CTRL.ENABLE.
+                        A refused write changes nothing and leaves the
+                        load's REP_LOAD verdict. An accepted start runs
+                        once with STATUS.SOURCE 2, before or after the
+                        load. An accepted enable ends in-field testing with
+                        in-field fail REP_LOAD when the load falls due, and
+                        no slice or token request follows
+meet_abort_apb,         a start and an abort of another request swept
+meet_abort_ctrl,        across each other at the key-on manager (APB start
+meet_abort_pin,         and i_sm_abort, i_sm_start and CTRL.ABORT,
+meet_abort_tap          i_sm_start and i_sm_abort, ATE_CTRL start and
+                        i_sm_abort). With no run in progress the abort is
+                        ignored and the run passes, an abort after the
+                        start was taken ends the run with ABORT, and every
+                        start gets a verdict within the bound
 runtime                 the requirement's key-on run, start to verdict
 mb_runtime              MBIST phase of the four fixture memories in two
                         groups with a verify pass over two of them: MB_CYCLES
@@ -198,6 +226,12 @@ comp_cube, comp_apb,    compression entry, solved cubes at the chain inputs,
 comp_faults,            tester outputs with failing and X chains, mask codes,
 comp_masks, mask_swap,  mask records at their patterns, double-bit error in a
 mask_ded                mask record
+ded_mask_order,         a double-bit error in a mask record's index word
+ded_mask_far,           that decodes below the previous index, far above
+ded_mask_first,         the pattern count, above the following indices or
+ded_mask_same           equal to the next one: fail with STREAM_DED, the
+                        word's address in ECC_DED_ADDR, and no assertion
+                        on the order or timing of stream records fires
 comp_period_n2, _n4,    compression pattern period against (L + 8) x N,
 _n8 and their _mask     window, strobe spacing and scan-enable rise against
 variants                the model, with and without the mask code
@@ -268,6 +302,24 @@ rep_rst_slice_decision  reference copy and the workload running and requests
                         reference copy's, an APB read of MB_STATUS in the
                         first cycle after the pin rises reads LOADED 0, and
                         a key-on run and a slice then pass
+rst_rep_decide,         i_rep_rst_n dropped between i_clk edges in the
+rst_rep_resume          cycles around a passing slice's decision and around
+                        its first functional edge. A fall that the slice
+                        takes (section 14.2 of the specification) fails it
+                        with REP_LOAD and holds the partition in reset from
+                        before its first functional edge until the reload.
+                        A later fall finds the partition running and ends
+                        the session with in-field fail REP_LOAD. In neither
+                        case does the partition take a functional edge on
+                        cleared repair registers
+rst_axi_resume          i_axi_rst_n dropped between i_clk edges around a
+                        slice's resume. A drop before the fence opens lets
+                        the partition resume without a reset, the fence
+                        opens at the edge after the pin's rise that section
+                        14.2 of the specification gives, and the slice
+                        passes with one o_if_toggle change and one count
+                        in IF_SLICES. A drop after the fence has opened
+                        resets the partition after the slice has ended
 if_stuck                a scan input held at 0 for one slice: the model's
                         failing checkpoint, partition reset before the
                         clocks resume
@@ -300,6 +352,13 @@ if_ded_between          double-bit error in the golden of checkpoint 5,
                         IF_SLICES of slice 1, rails at rest, and for two
                         periods no test mode, no partition reset, the
                         fence open and a functional edge in every cycle
+ded_token               double-bit error in the final golden's high word,
+                        its response taken at every edge up to the one that
+                        would raise a session's first token request: no
+                        token request, in-field fail STREAM_DED and the
+                        partition undisturbed. A response taken later
+                        fails the first slice with the restore and the
+                        partition reset
 if_hold_busy            hold time with the workload's bursts outstanding at
                         every grant at N = 4, S = 2 and two intervals a
                         slice, over one session, state and memory
@@ -311,6 +370,13 @@ if_session              a passing key-on run, then two in-field sessions
                         the clock-stalled reference copy after every slice,
                         no partition reset, then a disable
 ======================= =====================================================
+
+Every test also checks that the fence and repair reset inputs of the
+key-on manager, of its slice manager and of the repair load change only at
+i_clk edges. A zero-delay simulation cannot show flops of one state
+register taking different sides of a reset that falls between edges, so
+this check stands in for it, and the rst tests drop the pins between edges
+to exercise it.
 
 Every in-field test first runs a passing key-on run of its case, after an
 enable that must be refused because no key-on run has passed yet. In each
@@ -620,10 +686,14 @@ mb_wdog_bound               RUN_WDOG written equal to the run length R, then
                             to R - 1: the first run matches the model, the
                             second is refused with TOO_LONG and no token
                             request
-mb_abort_test,              abort and run watchdog in the test and the verify
-mb_abort_verify,            pass
-mb_wdog_test,
-mb_wdog_verify
+mb_abort_test,              i_sm_abort and CTRL.ABORT in the test and the
+mb_abort_verify,            verify pass: no bus strobe launched from the edge
+mb_abort_apb_test,          that section 15.13 of the specification gives,
+mb_abort_apb_verify         counted from the first edge that samples the pin
+                            high or from the edge that completes the write,
+                            then fail with ABORT and the repair kept
+mb_wdog_test,               run watchdog expiry in the test and the verify
+mb_wdog_verify              pass
 mb_rst_test, mb_rst_verify, each reset alone in each pass; TCK resets in a
 mb_axi_rst_test,            TAP-owned and an in-system run
 mb_axi_rst_verify,
