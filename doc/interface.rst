@@ -942,7 +942,9 @@ Abort with no run                   ignored, unless a start is kept from
                                     an earlier cycle (section 15.12)
 Start and abort of other requests   with no run in progress and both
                                     reaching the key-on manager in one cycle,
-                                    the abort is ignored and the run starts
+                                    the abort is ignored and the run starts.
+                                    An abort that reaches it in the next
+                                    cycle ends the run with ABORT
 Descriptor load and CFG write       CFG write refused, run is busy
 MBIST descriptor and MB_CFG write   MB_CFG write refused, run is busy
 APB and TAP write one register      both are performed, APB first, so the
@@ -1242,7 +1244,9 @@ Step Action
      The channel register keeps its value.
 7    Scan enable falls. After post_settle cycles (0 taken as 1) test mode
      falls with the clocks still stopped. The checkpoint (or final)
-     compare of the slice and the CRC compare are decided.
+     compare of the slice and the CRC compare are decided in the first
+     cycle with test mode low (the decision cycle), or later while an OTP
+     response is still being checked (section 14.5).
 8    A passing slice (every compare of the slice equal, CRCs equal, no
      double-bit error, repair-loaded flag set): the functional clocks
      resume at one i_clk edge, and the fence opens and the token is
@@ -1418,8 +1422,9 @@ i_axi_rst_n after the acknowledge  slice continues, partition resumes
                                    without a reset. Still low at step 8,
                                    the slice waits for it without the
                                    token (section 14.2).
-Start request (i_sm_start, APB,    refused and IF_STATUS.START_REFUSED set;
-TAP) while enabled                 APB CTRL.START answers PSLVERR
+Start request (i_sm_start,         refused and IF_STATUS.START_REFUSED set;
+i_pwr_good, APB, TAP) while        APB CTRL.START answers PSLVERR
+enabled
 APB configuration write while      refused with PSLVERR. Only an IF_CTRL
 enabled                            write with ENABLE 0, CTRL.ABORT,
                                    IF_CLEAR, IRQ registers and reads are
@@ -1482,7 +1487,8 @@ fails that slice, with the restore and the partition reset. A read after
 the decision of a slice, or before the first token request of a session,
 ends in-field testing before the next token request, because a token
 request waits until every OTP response taken so far has been checked. The
-partition then sees no fence close, clock stop or reset. A slice already
+partition then sees no fence close, clock stop or reset. A response taken
+at the edge that raises o_pwr_req belongs to that slice. A slice already
 decided still ends with its own result, its o_if_toggle change and its
 count in IF_SLICES. Then the rails return to rest, IF_CTRL.ENABLE clears,
 IF_STATUS.FAIL is set and LAST_REASON reads STREAM_DED.

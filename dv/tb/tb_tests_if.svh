@@ -788,7 +788,10 @@ endtask
 // In-field testing has ended: enable and active clear, the other IF_CTRL
 // fields kept, rails at rest and no further slice. A reason of 15 and a
 // failed of 2 leave those fields unchecked.
-task automatic ift_expect_end(input string what, input logic [3:0] reason, input int failed);
+// A reason of IFT_ANY_REASON leaves LAST_REASON unchecked
+localparam logic [4:0] IFT_ANY_REASON = 5'h10;
+
+task automatic ift_expect_end(input string what, input logic [4:0] reason, input int failed);
   logic [31:0] value;
   logic [31:0] mask;
   ift_read(REG_IF_CTRL, value);
@@ -796,10 +799,10 @@ task automatic ift_expect_end(input string what, input logic [3:0] reason, input
   expect_eq($sformatf("IF_CTRL fields after %s", what), 64'(value[11:4]), 64'(ift_ctrl_word(1'b0
             ) >> 4));
   mask = 32'h3;
-  if (reason != 4'hF) mask |= 32'hF << IF_ST_REASON_LSB;
+  if (reason != IFT_ANY_REASON) mask |= 32'hF << IF_ST_REASON_LSB;
   if (failed != 2) mask |= 32'h1 << IF_ST_FAIL;
   ift_expect_status($sformatf("after %s", what), mask,
-                    (32'(failed & 1) << IF_ST_FAIL) | (32'(reason) << IF_ST_REASON_LSB));
+                    (32'(failed & 1) << IF_ST_FAIL) | (32'(reason[3:0]) << IF_ST_REASON_LSB));
   expect_eq($sformatf("in-field rails after %s", what), 64'({if_pass_rail, if_fail_rail}),
             64'(RAILS_FAIL));
   ift_expect_no_attempt($sformatf("after %s", what));
@@ -983,7 +986,7 @@ task automatic test_ift_slices();
   ift_enable();
   ift_pass_slices(0, ift_slices * ift_sessions, slices_done, 1'b1);
   ift_write(REG_IF_CTRL, ift_ctrl_word(1'b0));
-  ift_expect_end("a disable between slices", 4'hF, 0);
+  ift_expect_end("a disable between slices", IFT_ANY_REASON, 0);
   ift_expect_keyon("after the sessions");
 endtask
 
@@ -1428,7 +1431,7 @@ task automatic test_ift_disable();
   ift_next_end("slice with the disable");
   ift_check_pass_pins(1, 1'b1);
   ift_check_ckpts(1, 1'b0);
-  ift_expect_end("a disable in mid-slice", 4'hF, 0);
+  ift_expect_end("a disable in mid-slice", IFT_ANY_REASON, 0);
   ift_expect_keyon("after a disable");
 endtask
 

@@ -1216,7 +1216,7 @@ task automatic test_mb_refuse_if();
   ift_read(REG_MB_CFG0, result[31:0]);
   expect_eq("MB_CFG0 after the refused TAP write", 64'(result[31:0]), 64'(cfg0));
   ift_write(REG_IF_CTRL, ift_ctrl_word(1'b0));
-  ift_expect_end("a disable between slices", 4'hF, 0);
+  ift_expect_end("a disable between slices", IFT_ANY_REASON, 0);
 endtask
 
 // ============================================================================
