@@ -356,8 +356,11 @@ module nsn_kon_slice
       end
 
       // slice: token, then fence
+      // The fence is open when the token is asked for, so an acknowledge
+      // here can only come from a fence reset that the copy has not shown
+      // yet. It is handed over like a hit.
       IF_TOKEN: begin
-        if (axi_hit) begin
+        if (axi_hit || i_fence_ack) begin
           finish      = 1'b1;
           finish_kind = FIN_MISS;
           recover     = 1'b1;
