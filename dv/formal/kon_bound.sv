@@ -33,6 +33,7 @@ module kon_bound
     input logic              desc_err,
     input logic              desc_ded,
     input logic              stream_ded,
+    input logic              dec_idle,
     input logic              seq_shift_edge,
     input logic              seq_done,
     input logic              seq_aborted,
@@ -96,6 +97,26 @@ module kon_bound
   typedef logic [SPAN_W-1:0] span_t;
 
   // ==========================================================================
+  // Reset copies
+  // ==========================================================================
+  // The block decides on copies of the synchronized fence and repair resets
+  // taken two edges later, as at the top level. Both resets are free at
+  // every edge. The copy flops have no reset, so a step may start from any
+  // copy.
+  logic [1:0] axi_copy_r;
+  logic [1:0] rep_copy_r;
+  logic       axi_copy_n;
+  logic       rep_copy_n;
+
+  always @(posedge clk) begin
+    axi_copy_r <= {axi_copy_r[0], axi_rst_n};
+    rep_copy_r <= {rep_copy_r[0], rep_rst_n};
+  end
+
+  assign axi_copy_n = axi_copy_r[1];
+  assign rep_copy_n = rep_copy_r[1];
+
+  // ==========================================================================
   // Unit under proof
   // ==========================================================================
   // The fence is the stand-in that passes on fence_ack, so its AXI ports
@@ -130,7 +151,7 @@ module kon_bound
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_axi_rst_n     (axi_rst_n),
-      .i_axi_rst_copy_n(axi_rst_n),
+      .i_axi_rst_copy_n(axi_copy_n),
       .i_cfg           (cfg),
       .i_start_wdog    (start_wdog),
       .i_run_wdog      (run_wdog),
@@ -151,7 +172,7 @@ module kon_bound
       .i_desc_err      (desc_err),
       .i_desc_ded      (desc_ded),
       .i_stream_ded    (stream_ded),
-      .i_dec_idle(1'b1),
+      .i_dec_idle      (dec_idle),
       .o_seq_start     (),
       .o_seq_abort     (),
       .o_div           (),
@@ -217,7 +238,7 @@ module kon_bound
       .i_load_ded        (load_ded),
       .i_loaded          (loaded),
       .i_rep_rst_n       (rep_rst_n),
-      .i_rep_rst_copy_n(rep_rst_n),
+      .i_rep_rst_copy_n  (rep_copy_n),
       .o_read_start      (read_start),
       .i_chain_busy      (chain_busy),
       .o_run_busy        (run_busy_out),
@@ -501,9 +522,11 @@ module kon_bound
   // Slice age against the slice bounds
   // ==========================================================================
   // The slice age is 1 in the first cycle of the drain, one cycle after the
-  // grant is taken, and counts every later cycle except those in which the
-  // fence is held in reset after the decision, because the slice can only
-  // end with the fence out of reset. The limits are the inputs the slice
+  // grant is taken, and counts every later cycle except the cycles of a
+  // fence reset (from the cycle it asserts until its copy has risen) that
+  // come after the first functional clock edge or in the partition reset.
+  // The slice ends only once the fence has opened and the copy is high, so
+  // it waits for that reset. The limits are the inputs the slice
   // manager loads: IF_SLICE_LIMIT at the grant and IF_TOKEN_LIMIT at the
   // slice start. The hold term is the largest part_rst_cycles (0 as 1) in
   // force from the grant on.
@@ -530,15 +553,43 @@ module kon_bound
   logic [3:0] slice_state_q;
   logic       before_decide;
   logic       after_decide;
+  logic       fence_reset;
   logic       fence_wait;
+  logic       clk_stop;
+  logic       stop_q;
+  logic       resume_run;
+  logic       completed;
 
   assign slice_state   = u_kon.u_slice.state_r;
+  assign clk_stop      = u_kon.u_slice.clk_stop_r;
+  assign stop_q        = u_kon.u_slice.stop_q_r;
+  assign resume_run    = (slice_state == IF_RESUME) && !stop_q;
+  assign completed     = u_kon.u_slice.skip_r == 2'd0;
   assign before_decide = slice_state inside {IF_DRAIN, IF_STOP, IF_RUN, IF_ABORT, IF_SETTLE};
   assign after_decide  = slice_state inside {IF_DECIDE, IF_RESUME, IF_PRST};
-  assign fence_wait    = (slice_state inside {IF_RESUME, IF_PRST}) && !axi_rst_n;
+  assign fence_reset   = !axi_rst_n || (axi_copy_r != 2'b11);
+  assign fence_wait    = (resume_run || (slice_state == IF_PRST)) && fence_reset;
 
   always @(posedge clk) begin
     slice_state_q <= slice_state;
+  end
+
+  // The decoder reads busy for three cycles after each OTP response it
+  // takes. Responses are taken far enough apart that dec_idle is never low
+  // in more than three consecutive cycles. Cycles of the fence wait above
+  // neither count nor end such a run, because a fence reset that toggles
+  // against the decoder would otherwise hold the slice end off without
+  // limit.
+  logic [1:0] idle_low_r;
+
+  always @(posedge clk) begin
+    if (!fence_wait) begin
+      idle_low_r <= dec_idle ? 2'd0 : (idle_low_r == 2'd3) ? 2'd3 : idle_low_r + 2'd1;
+    end
+  end
+
+  always_comb begin
+    assume (dec_idle || fence_wait || (idle_low_r != 2'd3));
   end
 
   slice_age_t  slice_age_r;
@@ -552,13 +603,18 @@ module kon_bound
   slice_span_t end_limit;
   slice_span_t token_age;
   slice_span_t token_end;
+  slice_span_t idle_left;
+  slice_span_t resume_tail;
 
   assign slice_hold_new = (slice_age_t'(hold_now) > slice_hold_r) ? slice_age_t'(hold_now)
                                                                   : slice_hold_r;
 
   assign slice_age    = slice_span_t'(slice_age_r);
   assign decide_limit = slice_span_t'(slice_limit_r) + slice_span_t'(FORCE_CYCLES + GRACE + 4);
-  assign end_limit    = decide_limit + slice_span_t'(slice_hold_new) + slice_span_t'(1);
+  assign idle_left    = slice_span_t'(2'd3 - idle_low_r);
+  assign resume_tail  = (slice_hold_new > slice_age_t'(3)) ? slice_span_t'(slice_hold_new) + slice_span_t'(2)
+                                                           : slice_span_t'(5);
+  assign end_limit    = decide_limit + slice_span_t'(6) + resume_tail;
   assign token_age    = slice_span_t'(token_age_r);
   assign token_end    = slice_span_t'(token_limit_r) + slice_span_t'(1);
 
@@ -596,8 +652,16 @@ module kon_bound
   // cycles on. A save started by then is cut and ended FORCE_CYCLES later,
   // and a save that stops showing before that sends the slice to ABORT, so
   // the worst path adds FORCE_CYCLES, the abort grace and three steps. The
-  // drain and the stop end at the expiry. end_at is the latest age at which
-  // the slice can end (fence open, token released) after its decision.
+  // drain and the stop end at the expiry, the drain one cycle later when
+  // its acknowledge is not yet held. end_at is the latest age at which the
+  // slice can end (fence opened, token released) after its decision. The
+  // decision waits up to three cycles for the decoder, the clock stop is
+  // held two cycles after it, and the first cycle after the release is the
+  // last that can still take a lost repair. resume_tail covers the slice
+  // from that cycle on, the longer of two paths: the partition reset of a
+  // lost repair, its hold and the fence opening (part_rst_cycles + 2), or
+  // the first functional edge, the fence opening and the wait for the
+  // decoder (5). An open sent in a counted cycle is taken at its edge.
   slice_span_t slice_wdog;
   slice_span_t slice_wait;
   logic        slice_cut;
@@ -611,8 +675,10 @@ module kon_bound
   always_comb begin
     unique case (slice_state)
       IF_DRAIN: begin
-        decide_at = (slice_wdog == '0) ? slice_age + slice_span_t'(3)
-                  : slice_age + slice_wdog + slice_span_t'(FORCE_CYCLES + GRACE + 3);
+        decide_at = (slice_wdog != '0)
+                  ? slice_age + slice_wdog + slice_span_t'(FORCE_CYCLES + GRACE + 3)
+                  : u_kon.u_slice.ack_held_r ? slice_age + slice_span_t'(3)
+                  : slice_age + slice_span_t'(4);
       end
       IF_STOP: begin
         decide_at = (slice_wdog == '0) ? slice_age + slice_span_t'(2)
@@ -630,10 +696,25 @@ module kon_bound
 
   always_comb begin
     unique case (slice_state)
-      IF_DECIDE: end_at = slice_age + slice_span_t'(slice_hold_new) + slice_span_t'(1);
-      IF_RESUME: end_at = u_kon.u_slice.stop_q_r ? slice_age + slice_span_t'(slice_hold_new)
-                                                 : slice_age;
-      IF_PRST:   end_at = slice_age + slice_wait;
+      IF_DECIDE: end_at = slice_age + idle_left + slice_span_t'(3) + resume_tail;
+      IF_RESUME: begin
+        if (clk_stop) begin
+          end_at = slice_age + slice_wait + slice_span_t'(1) + resume_tail;
+        end else if (stop_q) begin
+          end_at = slice_age + resume_tail;
+        end else if (closing_r && !fence_wait) begin
+          end_at = completed ? slice_age + slice_span_t'(4) : slice_age + slice_span_t'(1);
+        end else begin
+          end_at = completed ? slice_age + idle_left : slice_age;
+        end
+      end
+      IF_PRST: begin
+        if (slice_wait != '0) begin
+          end_at = slice_age + slice_wait + slice_span_t'(1);
+        end else begin
+          end_at = (closing_r && !fence_wait) ? slice_age + slice_span_t'(1) : slice_age;
+        end
+      end
       default:   end_at = slice_age;
     endcase
   end
@@ -787,7 +868,9 @@ module kon_bound
 
     // slice decision (or skip in the drain) within the bound of the grant
     check[13] = !(before_decide && slice_age >= decide_limit);
-    check[14] = !(slice_state == IF_DECIDE && slice_age > decide_limit);
+    // The decision waits for the decoder, one cycle for each cycle it reads
+    // busy.
+    check[14] = !(slice_state == IF_DECIDE && slice_age > decide_limit + slice_span_t'(idle_low_r));
     // slice end within the bound of the grant
     check[15] = !((before_decide || after_decide) && slice_age > end_limit);
     // grant or skip within IF_TOKEN_LIMIT + 1 cycles of the slice start
@@ -853,8 +936,10 @@ module kon_bound
     // end.
     check[43] = !(before_decide || after_decide || slice_state == IF_TOKEN) || u_kon.if_part_hold;
     // The fence is open in the token wait unless a fence reset has been
-    // seen, and after a slice only its opening keeps the hold-off flag.
-    check[45] = !(slice_state == IF_TOKEN) || !closing_r || u_kon.u_slice.axi_hit_r;
+    // seen or is still on its way through the copy, and after a slice only
+    // its opening keeps the hold-off flag.
+    check[45] = !(slice_state == IF_TOKEN) || !closing_r || u_kon.u_slice.axi_hit_r
+                || (axi_copy_r != 2'b11);
     check[46] = !u_kon.if_part_hold || before_decide || after_decide || slice_state == IF_TOKEN
                 || !closing_r;
     // An expiry leaves the watchdog at 0, and in MBIST stops the phase.
@@ -879,9 +964,9 @@ module kon_bound
     check[55] = (run_busy_out == (waiting && !done)) && (!run_busy_out || busy)
                 && (!run_busy_out || !(state inside {ST_IDLE, ST_DONE, ST_RECOVER, ST_LOAD})
                     || (state == ST_LOAD && u_kon.u_rep.load_kind_r[1]));
-    // The clocks are released in the resume state, so the clock stop copy
-    // marks its first cycle only.
-    check[56] = !(slice_state == IF_RESUME) || !u_kon.u_slice.clk_stop_r;
+    // The clock stop is held in the resume state until its wait runs out.
+    check[56] = !(slice_state == IF_RESUME && clk_stop)
+                || (stop_q && u_kon.u_slice.wait_left_r <= WDOG_W'(1));
   end
 
   always_comb begin

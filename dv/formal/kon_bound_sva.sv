@@ -14,6 +14,8 @@ module kon_bound_sva
     input logic               i_clk,
     input logic               i_rst_n,
     input logic               i_axi_rst_n,
+    input logic               i_axi_rst_copy_n,
+    input logic               i_dec_idle,
     input cfg_t               i_cfg,
     input logic [ WDOG_W-1:0] i_start_wdog,
     input logic [ WDOG_W-1:0] i_run_wdog,
@@ -49,6 +51,9 @@ module kon_bound_sva
     input logic [ WDOG_W-1:0] slice_wdog_r,
     input logic [ WDOG_W-1:0] slice_wait_r,
     input logic               slice_cut_r,
+    input logic               slice_clk_stop_r,
+    input logic               slice_stop_q_r,
+    input logic [        1:0] slice_skip_r,
     // repair commands and run status
     input logic               i_rep_load_cmd,
     input logic               i_rep_load_tap,
@@ -335,11 +340,17 @@ module kon_bound_sva
   // ==========================================================================
   // Slice decision and end from the grant
   // ==========================================================================
-  // The slice age is 1 in the first drain cycle and does not count cycles
-  // in which the fence is held in reset after the decision. The decision
-  // (or a skip in the drain) comes within IF_SLICE_LIMIT + FORCE_CYCLES +
-  // GRACE + 4 cycles of the grant, and the slice ends part_rst_cycles (0 as
-  // 1) + 1 cycles after that at the latest.
+  // The slice age is 1 in the first drain cycle and does not count the
+  // cycles of a fence reset, from the cycle it asserts until its copy has
+  // risen, from the first functional clock edge on or in the partition
+  // reset. The slice reaches its decision (or a skip in the drain) within
+  // IF_SLICE_LIMIT + FORCE_CYCLES + GRACE + 4 cycles of the grant, and
+  // decides up to three cycles later, one for each cycle the decoder reads
+  // busy. It ends at most 6 + max(part_rst_cycles (0 as 1) + 2, 5) cycles
+  // after the first of these: the decoder wait, the two hold cycles, the
+  // first cycle after the release, then either the partition reset of a
+  // lost repair and the fence opening, or the first functional edge, the
+  // fence opening and the decoder wait at the end.
   localparam logic [3:0] IF_OFF = 4'd0;
   localparam logic [3:0] IF_TOKEN = 4'd4;
   localparam logic [3:0] IF_DRAIN = 4'd5;
@@ -354,7 +365,14 @@ module kon_bound_sva
 
   logic  before_decide;
   logic  after_decide;
+  logic  resume_run;
+  logic  completed;
+  logic  axi_rst_q;
+  logic  fence_reset;
   logic  fence_wait;
+  logic  [1:0] idle_low_r;
+  span_t idle_left;
+  span_t resume_tail;
   span_t slice_age_r;
   span_t grant_limit_r;
   span_t slice_hold_r;
@@ -372,14 +390,29 @@ module kon_bound_sva
 
   assign before_decide  = slice_state_r inside {IF_DRAIN, IF_STOP, IF_RUN, IF_ABORT, IF_SETTLE};
   assign after_decide   = slice_state_r inside {IF_DECIDE, IF_RESUME, IF_PRST};
-  assign fence_wait     = (slice_state_r inside {IF_RESUME, IF_PRST}) && !i_axi_rst_n;
+  assign resume_run     = (slice_state_r == IF_RESUME) && !slice_stop_q_r;
+  assign completed      = (slice_skip_r == 2'd0);
+  assign fence_reset    = !i_axi_rst_n || !axi_rst_q || !i_axi_rst_copy_n;
+  assign fence_wait     = (resume_run || (slice_state_r == IF_PRST)) && fence_reset;
+  assign idle_left      = span_t'(2'd3 - idle_low_r);
   assign hold_term      = (i_cfg.part_rst_cycles == '0) ? span_t'(1) : span_t'(i_cfg.part_rst_cycles);
   assign slice_hold_new = (hold_term > slice_hold_r) ? hold_term : slice_hold_r;
   assign decide_limit   = grant_limit_r + span_t'(SLICE_FORCE + GRACE + 4);
-  assign end_limit      = decide_limit + slice_hold_new + span_t'(1);
+  assign resume_tail    = (slice_hold_new > span_t'(3)) ? slice_hold_new + span_t'(2) : span_t'(5);
+  assign end_limit      = decide_limit + span_t'(6) + resume_tail;
   assign token_end      = token_wait_limit_r + span_t'(1);
   assign slice_wdog     = span_t'(slice_wdog_r);
   assign slice_wait     = span_t'(slice_wait_r);
+
+  // The decoder run counts only the counted cycles, as the slice age.
+  always_ff @(posedge i_clk) begin
+    axi_rst_q <= i_axi_rst_n;
+    if (!i_rst_n) begin
+      idle_low_r <= '0;
+    end else if (!fence_wait) begin
+      idle_low_r <= i_dec_idle ? 2'd0 : (idle_low_r == 2'd3) ? 2'd3 : idle_low_r + 2'd1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -406,7 +439,7 @@ module kon_bound_sva
   always_comb begin
     unique case (slice_state_r)
       IF_DRAIN: begin
-        decide_at = (slice_wdog == '0) ? slice_age_r + span_t'(3)
+        decide_at = (slice_wdog == '0) ? slice_age_r + span_t'(4)
                   : slice_age_r + slice_wdog + span_t'(SLICE_FORCE + GRACE + 3);
       end
       IF_STOP: begin
@@ -425,8 +458,25 @@ module kon_bound_sva
 
   always_comb begin
     unique case (slice_state_r)
-      IF_DECIDE: end_at = slice_age_r + slice_hold_new + span_t'(1);
-      IF_PRST:   end_at = slice_age_r + slice_wait;
+      IF_DECIDE: end_at = slice_age_r + idle_left + span_t'(3) + resume_tail;
+      IF_RESUME: begin
+        if (slice_clk_stop_r) begin
+          end_at = slice_age_r + slice_wait + span_t'(1) + resume_tail;
+        end else if (slice_stop_q_r) begin
+          end_at = slice_age_r + resume_tail;
+        end else if (i_axi_ack && !fence_wait) begin
+          end_at = completed ? slice_age_r + span_t'(4) : slice_age_r + span_t'(1);
+        end else begin
+          end_at = completed ? slice_age_r + idle_left : slice_age_r;
+        end
+      end
+      IF_PRST: begin
+        if (slice_wait != '0) begin
+          end_at = slice_age_r + slice_wait + span_t'(1);
+        end else begin
+          end_at = (i_axi_ack && !fence_wait) ? slice_age_r + span_t'(1) : slice_age_r;
+        end
+      end
       default:   end_at = slice_age_r;
     endcase
   end
@@ -438,7 +488,11 @@ module kon_bound_sva
   assert property (armed_r && before_decide |-> slice_age_r < decide_limit);
 
   a_slice_decided :
-  assert property (armed_r && (slice_state_r == IF_DECIDE) |-> slice_age_r <= decide_limit);
+  assert property (armed_r && (slice_state_r == IF_DECIDE) |-> slice_age_r <= decide_limit + span_t'(idle_low_r));
+
+  // The decoder reads busy in at most three consecutive counted cycles.
+  m_decoder_fair :
+  assume property (armed_r && !fence_wait && (idle_low_r == 2'd3) |-> i_dec_idle);
 
   a_slice_end :
   assert property (armed_r && (before_decide || after_decide) |-> slice_age_r <= end_limit);
@@ -528,6 +582,8 @@ bind nsn_kon kon_bound_sva #(
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
     .i_axi_rst_n  (i_axi_rst_n),
+    .i_axi_rst_copy_n(i_axi_rst_copy_n),
+    .i_dec_idle   (i_dec_idle),
     .i_cfg        (i_cfg),
     .i_start_wdog (i_start_wdog),
     .i_run_wdog   (i_run_wdog),
@@ -561,6 +617,9 @@ bind nsn_kon kon_bound_sva #(
     .slice_wdog_r (u_slice.wdog_left_r),
     .slice_wait_r (u_slice.wait_left_r),
     .slice_cut_r  (u_slice.cut_r),
+    .slice_clk_stop_r(u_slice.clk_stop_r),
+    .slice_stop_q_r  (u_slice.stop_q_r),
+    .slice_skip_r    (u_slice.skip_r),
     .i_rep_load_cmd (i_rep_load_cmd),
     .i_rep_load_tap (i_rep_load_tap),
     .i_rep_read_cmd (i_rep_read_cmd),

@@ -2,7 +2,7 @@
 # kon_slice.sby : slice paths of the kon_bound harness from reset
 # ============================================================================
 
-# The last cover is reached at step 18. yices covers them in seconds where
+# The last cover is reached at step 20. yices covers them in seconds where
 # bitwuzla takes minutes.
 
 [options]

@@ -110,6 +110,11 @@ module tb_kon_bound_sva;
   logic              read_start;
   logic              chain_busy;
 
+  // reset copies and the decoder
+  logic [1:0]        axi_copy_r = 2'b00;
+  logic [1:0]        rep_copy_r = 2'b00;
+  logic              dec_idle;
+
   always #5 clk = !clk;
 
   // ==========================================================================
@@ -127,7 +132,7 @@ module tb_kon_bound_sva;
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_axi_rst_n     (axi_rst_n),
-      .i_axi_rst_copy_n(axi_rst_n),
+      .i_axi_rst_copy_n(axi_copy_r[1]),
       .i_cfg           (cfg),
       .i_start_wdog    (start_wdog),
       .i_run_wdog      (run_wdog),
@@ -148,7 +153,7 @@ module tb_kon_bound_sva;
       .i_desc_err      (desc_err),
       .i_desc_ded      (desc_ded),
       .i_stream_ded    (stream_ded),
-      .i_dec_idle(1'b1),
+      .i_dec_idle      (dec_idle),
       .o_seq_start     (seq_start),
       .o_seq_abort     (seq_abort),
       .o_div           (),
@@ -215,7 +220,7 @@ module tb_kon_bound_sva;
       .i_load_ded        (load_ded),
       .i_loaded          (loaded),
       .i_rep_rst_n       (rep_rst_n),
-      .i_rep_rst_copy_n(rep_rst_n),
+      .i_rep_rst_copy_n  (rep_copy_r[1]),
       .o_read_start      (read_start),
       .i_chain_busy      (chain_busy),
       .i_part_awid     (1'b0),
@@ -312,6 +317,7 @@ module tb_kon_bound_sva;
   int unsigned lost_rate;
   int unsigned cmd_rate;
   int unsigned kept_abort_rate;
+  int unsigned dec_rate = 0;
   int unsigned mb_phases = 0;
   int unsigned run_loads = 0;
   int unsigned out_quits = 0;
@@ -448,6 +454,28 @@ module tb_kon_bound_sva;
   end
 
   assign chain_busy = load_busy_r || (read_left != 0);
+
+  // ==========================================================================
+  // Reset copies and decoder
+  // ==========================================================================
+  // The copies of the fence and repair resets are two flops without reset,
+  // as at the top level. An OTP response keeps the decoder busy for three
+  // cycles. Responses come at random but at least four cycles apart, so
+  // dec_idle is never low in more than three consecutive cycles. The rate
+  // changes every 4,096 cycles and is drawn here, so that the run choices
+  // keep their own random sequence.
+  logic [2:0] rsp_r = 3'b000;
+
+  always_ff @(posedge clk) begin
+    axi_copy_r <= {axi_copy_r[0], axi_rst_n};
+    rep_copy_r <= {rep_copy_r[0], rep_rst_n};
+    if (cycles % 4096 == 0) begin
+      dec_rate <= ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(5, 60);
+    end
+    rsp_r <= {rsp_r[1:0], (rsp_r == 3'b000) && chance(dec_rate)};
+  end
+
+  assign dec_idle = (rsp_r == 3'b000);
 
   // The repair reset is also low at power-up, as the partition's power-on
   // reset, until the first release of the block reset.
