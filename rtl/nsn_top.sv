@@ -289,6 +289,19 @@ module nsn_top
     tester_si_r <= i_tester_si;
   end
 
+  // The strap is registered, so its port delay ends at one flop instead of
+  // the key-on start path. The power-good synchronizer takes longer to arm
+  // after reset, so no rise is lost.
+  logic autostart_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      autostart_r <= 1'b0;
+    end else begin
+      autostart_r <= i_autostart;
+    end
+  end
+
   // ==========================================================================
   // Internal nets
   // ==========================================================================
@@ -587,7 +600,7 @@ module nsn_top
       .i_cfg           (cfg),
       .i_start_wdog    (start_wdog),
       .i_run_wdog      (run_wdog),
-      .i_autostart     (i_autostart),
+      .i_autostart     (autostart_r),
       .i_pwr_good      (pwr_good),
       .i_sm_start      (sm_start),
       .i_sm_abort      (sm_abort),
