@@ -84,11 +84,13 @@ module tb_six;
   localparam int unsigned IF_PRINTS = 6;
   localparam int unsigned PART_SETTLE_CYCLES = 64;
 
-  // Block whose fence reset six_if_axi_rst holds, and the edges from the
+  // Block whose fence reset six_if_axi_rst holds, the edges from the
   // release of that reset to the fence opening, two for the synchronizer
-  // and one for the open
+  // and one for the open, and from the opening to the slice's end, when
+  // the block's copy of the reset has risen
   localparam int AXI_BLOCK = 0;
   localparam longint unsigned AXI_OPEN_EDGES = 3;
+  localparam longint unsigned AXI_END_EDGES = 2;
 
   typedef enum int {
     OUT_PASS,
@@ -1286,7 +1288,7 @@ module tb_six;
   endfunction
 
   // A fence reset held across a decision delays the end of that slice by
-  // its length and the fence opening
+  // its length, the fence opening and the rise of the reset's copy
   longint unsigned axi_hold_start[NUM_BLOCKS];
   longint unsigned axi_hold_end[NUM_BLOCKS];
 
@@ -1297,7 +1299,7 @@ module tb_six;
     if (axi_hold_start[k] == 0) return 0;
     first = (axi_hold_start[k] > from) ? axi_hold_start[k] : from;
     last  = (axi_hold_end[k] == 0 || axi_hold_end[k] > upto) ? upto : axi_hold_end[k];
-    return (last > first) ? last - first + AXI_OPEN_EDGES : 0;
+    return (last > first) ? last - first + AXI_OPEN_EDGES + AXI_END_EDGES : 0;
   endfunction
 
   task automatic infield_monitor(input int k);
@@ -1320,9 +1322,11 @@ module tb_six;
     toggled  = !$isunknown({if_toggle[k], if_toggle_q[k]}) && if_toggle[k] != if_toggle_q[k];
 
     // rails: at rest until the first slice passes, then at pass until the
-    // disable, and at rest again once in-field testing has ended
-    rest_expected = (if_completed[k] == 0 && !(if_slice_open[k] && if_slice_test[k])) ||
-        (if_ended[k] && !if_watch[k]);
+    // disable, and at rest again once in-field testing has ended. The
+    // slice ends, and its rails change, after the token release, in the
+    // cycle of its o_if_toggle change, which is counted below.
+    rest_expected = (if_completed[k] == 0 && !(if_slice_open[k] && if_slice_test[k])
+                     && !toggled) || (if_ended[k] && !if_watch[k]);
     pass_expected = if_watch[k] && !if_stopping[k] && if_completed[k] > 0 &&
         cycle >= if_first_done[k] + 4;
     if ($isunknown({if_pass_rail[k], if_fail_rail[k]}) || if_pass_rail[k] === if_fail_rail[k]) begin
@@ -1878,7 +1882,8 @@ module tb_six;
     while (if_completed[AXI_BLOCK] == completed && cycle - released < 20) @(posedge clk);
     $display("RESULT: %s: slice %0d completed %0d cycles after the release", name, completed,
              cycle - released);
-    if (if_completed[AXI_BLOCK] == completed || cycle - released > AXI_OPEN_EDGES + 1) begin
+    if (if_completed[AXI_BLOCK] == completed
+        || cycle - released > AXI_OPEN_EDGES + AXI_END_EDGES + 1) begin
       fail($sformatf("%s: slice %0d not completed %0d cycles after the release", name, completed,
                      cycle - released));
     end
