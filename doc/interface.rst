@@ -1524,12 +1524,14 @@ The run-result registers (MISR, FIRST_FAIL, CKPT_COUNT, PAT_DONE) follow
 the session. Between its slices MISR, CKPT_COUNT and PAT_DONE read as the
 key-on run of the same image does after the slice's last checkpoint, and
 FIRST_FAIL is not valid. The next session starts in the cycle in which
-o_if_toggle changes for a session's final slice. From the following i_clk
-edge the run-result registers read as at a run start (zero, FIRST_FAIL not
-valid) and STATUS.SEC_SEEN and DED_SEEN are clear, so the final values of
-a session cannot be read. When in-field testing ends for any other reason,
-these registers keep their values until the next key-on run or session
-starts. CKPT_BUF is not cleared, and entry j mod 32 holds checkpoint j of
+o_if_toggle changes for a session's final slice, unless in-field testing
+ends in that cycle (a slice fail, an abort, a disable or a repair-loaded
+flag that has fallen). From the following i_clk edge the run-result
+registers read as at a run start (zero, FIRST_FAIL not valid) and
+STATUS.SEC_SEEN and DED_SEEN are clear, so the final values of a session
+cannot be read. When in-field testing ends, in that cycle or for any other
+reason, no descriptor is fetched and these registers keep their values
+until the next key-on run or session starts. CKPT_BUF is not cleared, and entry j mod 32 holds checkpoint j of
 the session until a later checkpoint overwrites it.
 
 14.7 Save buffer

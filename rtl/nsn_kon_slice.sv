@@ -162,7 +162,6 @@ module nsn_kon_slice
   logic                     end_hw;
   logic                     end_fail;
   reason_e                  end_reason;
-  logic                     wrap_now;
   logic                     recover;
   logic                     reload_now;
   logic                     reload_r;
@@ -305,10 +304,8 @@ module nsn_kon_slice
     end_hw        = 1'b0;
     end_fail      = 1'b0;
     end_reason    = RSN_NONE;
-    wrap_now      = 1'b0;
     recover       = 1'b0;
     reload_now    = 1'b0;
-    slice_go      = 1'b0;
     enter_run     = 1'b0;
 
     unique case (state_r)
@@ -337,7 +334,6 @@ module nsn_kon_slice
           end
         end else if (period_due && i_kon_quiet && i_dec_idle) begin
           state_nxt     = IF_TOKEN;
-          slice_go      = 1'b1;
           wait_left_nxt = i_if_cfg.token_limit;
           skip_nxt      = FIN_DONE;
         end
@@ -557,7 +553,6 @@ module nsn_kon_slice
           end else if (!enabled) begin
             end_now = 1'b1;
           end else if (final_r) begin
-            wrap_now  = 1'b1;
             state_nxt = IF_FETCH;
           end else begin
             state_nxt = IF_WAIT;
@@ -581,6 +576,11 @@ module nsn_kon_slice
       state_nxt = end_hw ? IF_END : IF_OFF;
     end
   end
+
+  // Session and slice starts follow the final next state, so a session
+  // that ends in this cycle starts neither.
+  assign start_pulse_nxt = (state_r != IF_FETCH) && (state_nxt == IF_FETCH);
+  assign slice_go        = (state_r != IF_TOKEN) && (state_nxt == IF_TOKEN);
 
   assign o_soft_restart = enter_run;
   assign o_rep_reload   = reload_r;
@@ -635,7 +635,6 @@ module nsn_kon_slice
   // ==========================================================================
   // Slice flags
   // ==========================================================================
-  assign start_pulse_nxt = ((state_r == IF_OFF) && (state_nxt == IF_FETCH)) || wrap_now;
   assign decide_write    = (decide_now && ((skip_r == FIN_DONE) || rep_gone)) || resume_lost;
 
   always_ff @(posedge i_clk) begin
@@ -1048,7 +1047,12 @@ module nsn_kon_slice
     decide_write && (skip_r == FIN_DONE) && !rep_gone |-> i_dec_idle);
 
   a_wrap_decoded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wrap_now |-> i_dec_idle && !i_stream_ded);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    start_pulse_nxt && (state_r != IF_OFF) |-> i_dec_idle && !i_stream_ded);
+
+  // session and slice starts only inside a session
+  a_start_in_session :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_pulse_r || sav_clear_r |-> active);
 
   // resume: clocks held after the decision, repair reset copy seen high
   a_resume_held :
