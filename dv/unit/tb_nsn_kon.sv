@@ -1193,6 +1193,20 @@ module tb_nsn_kon;
     end
   end
 
+  // nothing of a session follows its end
+  bit end_watch;
+
+  initial end_watch = 1'b0;
+
+  always @(negedge clk) begin
+    #3;
+    if (rst_n && end_watch && !if_active
+        && (fetch_start || run_start || sav_clear || pwr_req)) begin
+      fail($sformatf("after the session end: fetch start %0b, run start %0b, save clear %0b, token request %0b",
+                     fetch_start, run_start, sav_clear, pwr_req));
+    end
+  end
+
   // ==========================================================================
   // Stimulus helpers
   // ==========================================================================
@@ -1803,30 +1817,57 @@ module tb_nsn_kon;
   localparam int unsigned REP_AT_LAST_RST   = 10;
   localparam int unsigned REP_AT_RELEASE    = 11;
   localparam int unsigned REP_AT_FIRST_RST  = 12;
+  localparam int unsigned REP_AT_OPEN_RST   = 13;
+  localparam int unsigned REP_AT_WRAP_RST   = 14;
+  localparam int unsigned REP_AT_DUE        = 15;
 
   // A repair reset in the cycle before the first partition clock edge
   // leaves the slice passing, and the loss ends the session as outside a
   // slice, but the partition still never runs on the cleared repairs.
-  task automatic rep_lost_case(int unsigned at, string name);
+  // A reset one or two cycles later, or a fall in the cycle the period
+  // falls due, finds the partition running and is taken as a fall outside
+  // a slice, so the partition is not watched then. With last set the
+  // session has two slices and the fall comes in the second, whose pass
+  // would start the next session. A session ended by the fall starts
+  // nothing after its end.
+  task automatic rep_lost_case(int unsigned at, string name, bit last = 1'b0);
     int unsigned k;
     int unsigned loads_before;
+    int unsigned fetch_before;
+    int unsigned run_before;
+    int unsigned slices_want;
+    int unsigned starts_want;
     bit          hit;
     bit          tm_d;
     bit          stop_d;
     bit          lag;
     bit          passes;
+    bit          running;
     int          after;
     begin_if_case({"in-field: repair lost ", name});
-    passes = (at == REP_AT_FIRST_RST);
+    running     = (at == REP_AT_OPEN_RST) || (at == REP_AT_WRAP_RST) || (at == REP_AT_DUE);
+    passes      = (at == REP_AT_FIRST_RST) || running;
+    slices_want = int'(last) + ((at == REP_AT_DUE) ? 0 : 1);
+    starts_want = (at == REP_AT_WRAP_RST) ? 2 : 1;
+    if (last) begin
+      ifm_slices = 2;
+    end
     if (at == REP_AT_PRST) begin
-      ifm_fail_slice = 0;
+      ifm_fail_slice = int'(last);
     end
     loads_before = loads;
+    fetch_before = fetch_starts;
+    run_before   = run_starts;
     t_rep_fall   = -1;
     t_rst_dn     = -1;
     t_rst_up     = -1;
     enable_if();
-    rep_watch = 1'b1;
+    end_watch = 1'b1;
+    rep_watch = !running;
+    if (last) begin
+      wait_slices(1);
+      expect_pass_slice();
+    end
 
     // the fall, at a falling edge in the chosen phase
     hit    = 1'b0;
@@ -1855,6 +1896,10 @@ module tb_nsn_kon;
         REP_AT_LAST_RST:   hit = (after == 2) && clk_stop;
         REP_AT_RELEASE:    hit = (after == 3) && stop_d && !clk_stop && !test_mode;
         REP_AT_FIRST_RST:  hit = (after == 3) && stop_d && !clk_stop && !test_mode;
+        REP_AT_OPEN_RST:   hit = (after == 4) && !clk_stop && !test_mode;
+        REP_AT_WRAP_RST:   hit = (after == 5) && !clk_stop && !test_mode;
+        REP_AT_DUE:        hit = (u_dut.u_slice.state_r == 4'd3)
+                                 && (u_dut.u_slice.period_left_r == '0);
         default:           hit = !part_rst_n && !clk_stop && if_status.in_slice;
       endcase
       tm_d   = test_mode;
@@ -1869,7 +1914,8 @@ module tb_nsn_kon;
     // With the flag held past the copy's delay, only the copy of the reset
     // shows the loss.
     lag       = (at == REP_AT_DECIDE_RST) || (at == REP_AT_HOLD_RST) || (at == REP_AT_LAST_RST)
-                || (at == REP_AT_FIRST_RST);
+                || (at == REP_AT_FIRST_RST) || (at == REP_AT_OPEN_RST) || (at == REP_AT_WRAP_RST);
+    load_expected = running;
     rep_rst_n = 1'b0;
     if (at == REP_AT_HOLD_COPY) begin
       flag_hold = 1'b1;
@@ -1893,26 +1939,41 @@ module tb_nsn_kon;
       k++;
     end
     #4;
-    rep_watch = 1'b0;
+    rep_watch     = 1'b0;
+    end_watch     = 1'b0;
+    load_expected = 1'b0;
     $display("tb_nsn_kon: repair lost %s: fall %0d, reset %0d, clocks resume %0d, load %0d to %0d, release %0d",
              name, t_rep_fall, t_rst_dn, t_resume, t_load_start, t_load_done, t_rst_up);
 
-    if (t_rst_dn < 0 || t_resume < 0 || t_rst_dn > t_resume + 1) begin
+    if (!running && (t_rst_dn < 0 || t_resume < 0 || t_rst_dn > t_resume + 1)) begin
       fail({"partition reset not asserted before the first partition clock edge: ", stamps()});
     end
-    if (loads != loads_before + 1 || t_load_start <= t_rst_dn || t_load_start <= t_rep_fall) begin
+    if (loads != loads_before + 1 || (!running && t_load_start <= t_rst_dn)
+        || t_load_start <= t_rep_fall) begin
       fail($sformatf("%0d loads, load start %0d, flag fall %0d, reset %0d", loads - loads_before,
                      t_load_start, t_rep_fall, t_rst_dn));
     end
-    if (t_rst_up < 0 || t_rst_up - t_load_done < int'(cfg.part_rst_cycles)) begin
+    if (!running && (t_rst_up < 0 || t_rst_up - t_load_done < int'(cfg.part_rst_cycles))) begin
       fail($sformatf("reset released at %0d, load done at %0d, hold %0d", t_rst_up, t_load_done,
                      cfg.part_rst_cycles));
     end
     expect_if_end(RSN_REP_LOAD, 1'b1, 1'b1);
-    if (!if_status.result_valid || if_status.last_pass != passes || if_status.slices != 1
-        || toggles != 1) begin
-      fail($sformatf("slice result: valid %0b pass %0b slices %0d toggles %0d",
-                     if_status.result_valid, if_status.last_pass, if_status.slices, toggles));
+    if (!if_status.result_valid || if_status.last_pass != passes
+        || if_status.slices != IF_COUNT_W'(slices_want) || toggles != slices_want) begin
+      fail($sformatf("slice result: valid %0b pass %0b slices %0d toggles %0d, expected %0d slices",
+                     if_status.result_valid, if_status.last_pass, if_status.slices, toggles,
+                     slices_want));
+    end
+    if (fetch_starts != fetch_before + starts_want || run_starts != run_before + starts_want
+        || sav_clears != slices_want) begin
+      fail($sformatf("%0d fetch starts, %0d run starts, %0d slice starts, expected %0d, %0d, %0d",
+                     fetch_starts - fetch_before, run_starts - run_before, sav_clears,
+                     starts_want, starts_want, slices_want));
+    end
+    if ((at == REP_AT_PRST)
+        && (!if_status.first_fail_vld || if_status.first_fail_idx != CNT16_W'(slices_want))) begin
+      fail($sformatf("first fail %0b at %0d, expected the interval of slice %0d",
+                     if_status.first_fail_vld, if_status.first_fail_idx, slices_want));
     end
     if (!done || pass_rail || !fail_rail || reason != RSN_REP_LOAD || busy) begin
       fail($sformatf("key-on verdict: done %0b pass %0b reason %s", done, pass_rail,
@@ -3189,6 +3250,16 @@ module tb_nsn_kon;
     rep_lost_case(REP_AT_RELEASE, "in the first cycle after the clock stop release");
     rep_lost_case(REP_AT_FIRST_RST, "one edge after a repair reset in the third cycle after the decision");
     rep_lost_case(REP_AT_PRST, "in the reset of a failing slice");
+
+    // the same around the decision of a session's last slice
+    rep_lost_case(REP_AT_DECIDE_RST, "one edge after a repair reset in the decision cycle of the last slice", 1'b1);
+    rep_lost_case(REP_AT_HOLD_RST, "one edge after a repair reset in the first cycle after the decision of the last slice", 1'b1);
+    rep_lost_case(REP_AT_LAST_RST, "one edge after a repair reset in the second cycle after the decision of the last slice", 1'b1);
+    rep_lost_case(REP_AT_FIRST_RST, "one edge after a repair reset in the third cycle after the decision of the last slice", 1'b1);
+    rep_lost_case(REP_AT_OPEN_RST, "one edge after a repair reset in the fourth cycle after the decision of the last slice", 1'b1);
+    rep_lost_case(REP_AT_WRAP_RST, "one edge after a repair reset in the fifth cycle after the decision of the last slice", 1'b1);
+    rep_lost_case(REP_AT_PRST, "in the reset of a failing last slice", 1'b1);
+    rep_lost_case(REP_AT_DUE, "in the cycle the period of the last slice falls due", 1'b1);
 
     // fence reset in the hold and at the resume of a passing slice
     fence_reset_resume(1);
