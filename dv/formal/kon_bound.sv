@@ -123,6 +123,8 @@ module kon_bound
   // are tied.
   logic       start_shown;
   logic       if_active;
+  logic       run_active;
+  logic       sav_clear;
   logic       run_start;
   logic       busy;
   logic       tap_kept;
@@ -167,7 +169,7 @@ module kon_bound
       .i_tap_abort     (tap_abort),
       .o_fetch_start   (fetch_start),
       .o_reg_run       (reg_run),
-      .o_run_active    (),
+      .o_run_active    (run_active),
       .i_desc_done     (desc_done),
       .i_desc_err      (desc_err),
       .i_desc_ded      (desc_ded),
@@ -210,7 +212,7 @@ module kon_bound
       .i_seq_save_shift  (seq_save_shift),
       .i_seq_slice_done  (seq_slice_done),
       .i_seq_suspended   (seq_suspended),
-      .o_sav_clear       (),
+      .o_sav_clear       (sav_clear),
       .i_crc_equal       (crc_equal),
       .o_clk_stop        (),
       .o_se_off          (),
@@ -320,8 +322,8 @@ module kon_bound
       .i_part_rready   (1'b0)
   );
 
-  // A session start shows on the same output, also in the cycle a session
-  // that wraps ends on a lost repair, so the key-on pulse is read inside.
+  // A session start shows on the same output, so the key-on pulse is read
+  // inside.
   assign run_start = u_kon.u_vdt.run_start_r;
 
   // ==========================================================================
@@ -832,7 +834,7 @@ module kon_bound
   // state reachable from reset. A fault that breaks a lemma therefore fails
   // the base case within a few steps, even where the broken state lies
   // thousands of cycles after reset.
-  localparam int unsigned CHECKS = 57;
+  localparam int unsigned CHECKS = 60;
   localparam int unsigned KEEP_CHECKS = 5;
 
   logic [CHECKS-1:0] check;
@@ -967,6 +969,15 @@ module kon_bound
     // The clock stop is held in the resume state until its wait runs out.
     check[56] = !(slice_state == IF_RESUME && clk_stop)
                 || (stop_q && u_kon.u_slice.wait_left_r <= WDOG_W'(1));
+
+    // The streams are held exactly by a key-on run, from its start pulse to
+    // its verdict, and by an in-field session.
+    check[57] = run_active == ((waiting && !done) || if_active);
+    // Fetch and run starts only while a run or a session holds the streams,
+    // also in the cycle after a session has ended on a lost repair.
+    check[58] = !(fetch_start || start_shown) || run_active;
+    // A slice start clears the save buffer only inside a session.
+    check[59] = !sav_clear || if_active;
   end
 
   always_comb begin
@@ -1057,6 +1068,9 @@ module kon_bound
       a_cmd_source :           assert (check[54]);
       a_run_busy :             assert (check[55]);
       a_resume_released :      assert (check[56]);
+      a_run_active :           assert (check[57]);
+      a_start_in_run :         assert (check[58]);
+      a_clear_in_session :     assert (check[59]);
     end
   end
 

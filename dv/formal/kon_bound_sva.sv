@@ -63,7 +63,12 @@ module kon_bound_sva
     input logic               o_read_start,
     input logic               o_fetch_start,
     input logic               o_reg_run,
-    input start_src_e         o_source
+    input start_src_e         o_source,
+    // stream holders and starts at the ports
+    input logic               o_run_active,
+    input logic               o_if_active,
+    input logic               run_start_out,
+    input logic               o_sav_clear
 );
 
   // The simulator needs no narrow sums, so the age is as wide as the sum
@@ -574,6 +579,19 @@ module kon_bound_sva
   assert property (armed_r |-> o_run_busy == (waiting && !o_done) && (!o_run_busy || o_busy)
     && (!o_run_busy || !(state_r inside {ST_IDLE, ST_DONE, ST_RECOVER})));
 
+  // ==========================================================================
+  // Starts inside their run or session
+  // ==========================================================================
+  // run_start_out is the unit's o_run_start, session starts included.
+  a_run_active :
+  assert property (armed_r |-> o_run_active == ((waiting && !o_done) || o_if_active));
+
+  a_start_in_run :
+  assert property (armed_r && (o_fetch_start || run_start_out) |-> o_run_active);
+
+  a_clear_in_session :
+  assert property (armed_r && o_sav_clear |-> o_if_active);
+
 endmodule
 
 bind nsn_kon kon_bound_sva #(
@@ -628,5 +646,9 @@ bind nsn_kon kon_bound_sva #(
     .o_read_start   (o_read_start),
     .o_fetch_start  (o_fetch_start),
     .o_reg_run      (o_reg_run),
-    .o_source       (o_source)
+    .o_source       (o_source),
+    .o_run_active   (o_run_active),
+    .o_if_active    (o_if_active),
+    .run_start_out  (o_run_start),
+    .o_sav_clear    (o_sav_clear)
 );

@@ -12,6 +12,8 @@ module tb_kon_bound_sva;
   localparam int unsigned IF_RUNS = 240;
   localparam int unsigned IF_RUN_CYCLES = 3_000;
   localparam int unsigned IF_END_TIMEOUT = 8_000;
+  localparam int unsigned AIM_RUNS = 80;
+  localparam int unsigned AIM_MIN = 10;
   localparam int unsigned KEPT_LIMIT = 2_000;
   localparam int unsigned SYNC_DEPTH = 2;
 
@@ -19,6 +21,7 @@ module tb_kon_bound_sva;
   localparam logic [3:0] IF_RUN = 4'd7;
   localparam logic [3:0] IF_ABORT = 4'd8;
   localparam logic [3:0] IF_DECIDE = 4'd10;
+  localparam logic [3:0] IF_RESUME = 4'd11;
 
   logic              clk = 1'b0;
   logic              rst_n;
@@ -73,6 +76,7 @@ module tb_kon_bound_sva;
   logic              if_fail_rail;
   logic              ifs_done;
   logic              save_shift;
+  logic              aim_on = 1'b0;
 
   always_comb begin
     if_cfg_in        = if_cfg;
@@ -162,8 +166,8 @@ module tb_kon_bound_sva;
       .i_seq_aborted   (seq_aborted),
       .o_ckpt_cmp_en   (),
       .o_final_cmp_en  (),
-      .i_final_done    (final_done),
-      .i_final_pass    (final_pass),
+      .i_final_done    (final_done || (aim_on && ifs_done)),
+      .i_final_pass    (final_pass || aim_on),
       .i_ckpt_fail     (ckpt_fail),
       .i_golden_en     (golden_en),
       .o_pwr_req       (pwr_req),
@@ -343,6 +347,7 @@ module tb_kon_bound_sva;
   int unsigned if_decisions = 0;
   int unsigned if_forced = 0;
   int unsigned if_graced = 0;
+  int unsigned if_late_lost = 0;
   logic        if_toggle;
   logic        toggle_q;
   logic        hold_q;
@@ -378,6 +383,10 @@ module tb_kon_bound_sva;
     if (rst_n && (u_kon.u_slice.state_r == IF_ABORT) && (u_kon.u_slice.wait_left_r == '0)
         && !ifs_done) begin
       if_graced <= if_graced + 1;
+    end
+    if (rst_n && (u_kon.u_slice.state_r == IF_RESUME) && u_kon.u_slice.finish
+        && u_kon.u_slice.final_r && u_kon.need_load) begin
+      if_late_lost <= if_late_lost + 1;
     end
     if (done && !done_q) begin
       verdicts <= verdicts + 1;
@@ -489,13 +498,33 @@ module tb_kon_bound_sva;
 
   assign rep_rst_n = rep_por_n && (rep_rst_left == 0);
 
+  // In the last phase a repair reset is aimed at the resume of every
+  // session's last slice, one to six cycles after the decision. One that
+  // falls after the first partition clock edge leaves the slice its own
+  // result and ends the session, which must then start nothing. The aim
+  // shares the process of the reset draws, so that the other processes
+  // keep their random sequences.
+  logic [2:0] aim_left;
+
   always_ff @(posedge clk) begin
+    if (!rst_n || !aim_on) begin
+      aim_left <= '0;
+    end else if ((u_kon.u_slice.state_r == IF_DECIDE) && (u_kon.u_slice.state_nxt == IF_RESUME)
+                 && u_kon.u_slice.final_r) begin
+      aim_left <= 3'($urandom_range(1, 6));
+    end else if (aim_left != '0) begin
+      aim_left <= aim_left - 3'd1;
+    end
+
     if (!rst_n) begin
       loaded       <= 1'b0;
       rep_rst_left <= 0;
     end else if (rep_rst_left != 0) begin
       loaded       <= 1'b0;
       rep_rst_left <= rep_rst_left - 1;
+    end else if (aim_left == 3'd1) begin
+      loaded       <= 1'b0;
+      rep_rst_left <= $urandom_range(1, 8);
     end else if (chance(lost_rate) && chance(5)) begin
       loaded       <= 1'b0;
       rep_rst_left <= $urandom_range(1, 8);
@@ -1076,11 +1105,54 @@ module tb_kon_bound_sva;
       step($urandom_range(20, 60));
     end
 
+    // Sessions of one slice each, granted within a few cycles and never
+    // aborted, with repair resets aimed at the resume of each slice.
+    aim_on = 1'b1;
+    for (int r = 0; r < AIM_RUNS; r++) begin
+      pick_environment();
+      gnt_rate            = $urandom_range(50, 100);
+      desc_rate           = $urandom_range(5, 50);
+      abort_rate          = 0;
+      aw_stuck            = 1'b0;
+      save_rate           = $urandom_range(5, 40);
+      slice_rate          = $urandom_range(5, 20);
+      final_rate          = 100;
+      lost_rate           = 0;
+      if_cfg.period       = 32'($urandom_range(0, 100));
+      if_cfg.token_limit  = 32'($urandom_range(20, 100));
+      if_cfg.drain_limit  = 32'($urandom_range(20, 100));
+      if_cfg.miss_limit   = 8'd0;
+      if_cfg.slice_limit  = 32'($urandom_range(100, 400));
+      cfg.post_settle     = 4'($urandom_range(0, 15));
+      cfg.part_rst_cycles = 16'($urandom_range(0, 8));
+      cfg.shift_len       = 11'($urandom_range(1, SAVE_DEPTH));
+      cfg.comp_mode       = 1'b0;
+      step($urandom_range(1, 4));
+      if_enable = 1'b1;
+      waited    = 0;
+      while (if_enable && waited < IF_RUN_CYCLES) begin
+        step(1);
+        waited++;
+      end
+      if_enable = 1'b0;
+      waited    = 0;
+      while ((if_active || u_kon.if_part_hold || busy) && waited < IF_END_TIMEOUT) begin
+        step(1);
+        waited++;
+      end
+      if (if_active || u_kon.if_part_hold || busy) begin
+        $error("FAIL: in-field testing not ended %0d cycles after the disable", waited);
+      end
+      step($urandom_range(20, 60));
+    end
+    aim_on = 1'b0;
+
     step(4);
     $display("runs %0d, verdicts %0d, in-field runs %0d, slices %0d of %0d started, %0d cut, cycles %0d",
              RUNS, verdicts, if_runs, if_slices, if_holds, if_cuts, cycles);
     $display("slice decisions %0d, forced ends %0d, abort grace ends %0d",
              if_decisions, if_forced, if_graced);
+    $display("last slices ended with the repair lost %0d", if_late_lost);
     $display("MBIST phases %0d, loads in runs %0d, loads outside runs given up %0d, load commands %0d",
              mb_phases, run_loads, out_quits, cmd_verdicts);
     $display("load commands: %0d accepted, %0d in a run, %0d in a session, %0d with the chain held,",
@@ -1112,6 +1184,8 @@ module tb_kon_bound_sva;
       $error("FAIL: too few dropped loads, dropped readouts or readouts");
     end else if (if_decisions < 100 || if_forced == 0 || if_graced == 0) begin
       $error("FAIL: too few slice decisions, forced ends or abort grace ends");
+    end else if (if_late_lost < AIM_MIN) begin
+      $error("FAIL: too few last slices ended with the repair lost");
     end else begin
       $display("PASS");
     end
