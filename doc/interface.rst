@@ -1512,7 +1512,9 @@ on is completed, so it sets RESULT_VALID and LAST_PASS from its own
 compares and counts in IF_SLICES, and LAST_REASON then reads ABORT after a
 passing slice and the fail reason after a failing one. For a repair-loaded
 flag that falls in the partition reset of a failing slice, LAST_REASON
-reads REP_LOAD and IF_FIRST_FAIL keeps the slice's interval. FAIL is the
+reads REP_LOAD and IF_FIRST_FAIL keeps the slice's interval. IF_SESSIONS
+counts the sessions whose final slice has completed, passing or failing,
+so a session ended by its final slice counts too. FAIL is the
 latched in-field fail. It is set by every in-field fail of section 14.5 and
 never by an abort. IF_CLEAR.CLEAR zeroes RESULT_VALID, LAST_PASS,
 LAST_REASON, FAIL, START_REFUSED, IF_SLICES, IF_SESSIONS and IF_FIRST_FAIL.

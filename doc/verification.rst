@@ -312,6 +312,46 @@ rst_rep_resume          cycles around a passing slice's decision and around
                         the session with in-field fail REP_LOAD. In neither
                         case does the partition take a functional edge on
                         cleared repair registers
+rst_rep_last            the same drops around the decision of a session's
+                        last slice of case if_base, from three cycles
+                        before it to three after its first functional
+                        edge. A fall that the slice takes fails it with
+                        REP_LOAD, and a fall in the next cycle leaves the
+                        slice its own pass. A fall before the cycle in
+                        which the next session would start ends the
+                        session there with in-field fail REP_LOAD. The OTP
+                        then sees no read outside the repair area, and
+                        MISR, CKPT_COUNT, PAT_DONE and FIRST_FAIL keep the
+                        model's values of the session. A later fall ends
+                        the new session, whose start has cleared them. A
+                        passing session run first gives that cycle and the
+                        descriptor reads of its wrap
+rst_rep_wrap,           i_rep_rst_n dropped between i_clk edges after the
+rst_rep_token           decision of a passing slice, once per enable, up to
+                        the next token request and into the next slice,
+                        with the grant 16 cycles late. rst_rep_wrap drops
+                        it after a session's final slice, across the wrap,
+                        the next session's descriptor fetch and its wait
+                        for the period, and rst_rep_token after slice 0.
+                        Every cycle is taken near the o_if_toggle change,
+                        the start and end of the fetch, the token request
+                        and the fence close request. The slice keeps its
+                        own pass, count and o_if_toggle change, and the
+                        session ends with in-field fail REP_LOAD where the
+                        fall first reaches it. Without a wrap the
+                        run-result registers keep the slice's values, and
+                        after it they read as at a session start. A fall
+                        in the token wait drops the request with the clocks
+                        running, and a later one fails the next slice. No
+                        token request, test mode or slice fence close
+                        follows the end, the records are reloaded before
+                        the partition is released, and an enable waits for
+                        a passing key-on run, after which a whole session
+                        passes. Where the pins leave open on which side of
+                        a boundary a drop falls (one cycle at the token
+                        request and at the fence close request, two at the
+                        final slice's o_if_toggle change), either end is
+                        accepted and checked in full
 rst_axi_resume          i_axi_rst_n dropped between i_clk edges around a
                         slice's resume. A drop before the fence opens lets
                         the partition resume without a reset, the fence
@@ -893,6 +933,17 @@ cg_rep_kept_cancel    ATE_CTRL abort, TRST*, TLR, CTRL.ABORT   at the action, on
 cg_rep_func_phase     functional write request at a collar of  at each cycle of the MBIST phase
                       the test set that another collar's       with the request high
                       operation leaves unaddressed
+cg_rst_last           i_rep_rst_n before the decision of a     at each drop of rst_rep_last, from
+                      session's last slice, in each cycle the  the pin's cycle from the test-mode
+                      slice takes, in the cycle after them,    fall and its offset in the cycle
+                      and in each cycle from the first
+                      functional edge to three after it, each
+                      at four offsets in the cycle
+cg_rst_wrap           how a session ends after i_rep_rst_n     at each drop of rst_rep_wrap and
+                      falls behind a passing slice (with the   rst_rep_token, from the end seen
+                      slice, between slices, in the token      and the pin's offset in the cycle
+                      wait, in the next slice), each at four
+                      offsets in the cycle
 ===================== ======================================== ==================================
 
 Traffic at a reset is, for i_rst_n, an APB access, a partition-side AXI4

@@ -17,7 +17,7 @@
 localparam int unsigned IFT_SLICES_MAX = 64;
 localparam int unsigned IFT_CKPTS_MAX = 256;
 localparam int unsigned IFT_FLIPS_MAX = 4;
-localparam int unsigned IFT_ATTEMPTS_MAX = 64;
+localparam int unsigned IFT_ATTEMPTS_MAX = 256;
 localparam int unsigned IFT_EDGES_MAX = 8192;
 localparam int unsigned IFT_PRINTS = 4;
 
@@ -297,6 +297,9 @@ always @(negedge clk) begin : ift_monitor
       ift_resumed[ift_cur][d]    = 1'b0;
     end
     ift_attempts++;
+  end else if (ift_armed && !ift_active && pwr_req === 1'b1 && !ift_req_q) begin
+    fail($sformatf("slice monitor full: token request after %0d recorded slices not recorded",
+                   ift_attempts));
   end
 
   if (ift_active) begin
