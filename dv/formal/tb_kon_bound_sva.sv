@@ -854,6 +854,20 @@ module tb_kon_bound_sva;
     cmd_main = 1'b0;
   endtask
 
+  // disable, and in-field testing and any run ended within the timeout
+  task automatic disable_if();
+    int unsigned waited;
+    if_enable = 1'b0;
+    waited    = 0;
+    while ((if_active || u_kon.if_part_hold || busy) && waited < IF_END_TIMEOUT) begin
+      step(1);
+      waited++;
+    end
+    if (if_active || u_kon.if_part_hold || busy) begin
+      $error("FAIL: in-field testing not ended %0d cycles after the disable", waited);
+    end
+  endtask
+
   task automatic pick_environment();
     gnt_rate      = ($urandom_range(0, 4) == 0) ? 0 : $urandom_range(5, 100);
     gnt_drop_rate = ($urandom_range(0, 4) == 0) ? 0 : $urandom_range(5, 100);
@@ -1083,17 +1097,9 @@ module tb_kon_bound_sva;
           part_awvalid = 1'b0;
         end
       end
-      if_enable = 1'b0;
-      waited    = 0;
       // A start that meets the end of the session in the same cycle is
       // taken as a key-on run, which must end as well.
-      while ((if_active || u_kon.if_part_hold || busy) && waited < IF_END_TIMEOUT) begin
-        step(1);
-        waited++;
-      end
-      if (if_active || u_kon.if_part_hold || busy) begin
-        $error("FAIL: in-field testing not ended %0d cycles after the disable", waited);
-      end
+      disable_if();
       if (if_pass_rail || !if_fail_rail) begin
         $error("FAIL: in-field rails not at rest after the end");
       end
@@ -1134,15 +1140,7 @@ module tb_kon_bound_sva;
         step(1);
         waited++;
       end
-      if_enable = 1'b0;
-      waited    = 0;
-      while ((if_active || u_kon.if_part_hold || busy) && waited < IF_END_TIMEOUT) begin
-        step(1);
-        waited++;
-      end
-      if (if_active || u_kon.if_part_hold || busy) begin
-        $error("FAIL: in-field testing not ended %0d cycles after the disable", waited);
-      end
+      disable_if();
       step($urandom_range(20, 60));
     end
     aim_on = 1'b0;
