@@ -398,6 +398,22 @@ task automatic test_rst_rep(input int first, input int last);
   end
 endtask
 
+// Run-result registers at zero, as from a session start
+task automatic rst_expect_cleared(input string what);
+  logic [31:0] low;
+  logic [31:0] high;
+  logic [31:0] value;
+  ift_read(REG_MISR_LO, low);
+  ift_read(REG_MISR_HI, high);
+  expect_eq($sformatf("MISR %s", what), {high, low}, 64'(0));
+  ift_read(REG_FIRST_FAIL, value);
+  expect_eq($sformatf("FIRST_FAIL %s", what), 64'(value), 64'(0));
+  ift_read(REG_CKPT_COUNT, value);
+  expect_eq($sformatf("CKPT_COUNT %s", what), 64'(value[15:0]), 64'(0));
+  ift_read(REG_PAT_DONE, value);
+  expect_eq($sformatf("PAT_DONE %s", what), 64'(value[19:0]), 64'(0));
+endtask
+
 // ============================================================================
 // Repair reset around the decision of the last slice
 // ============================================================================
@@ -507,19 +523,21 @@ task automatic rst_last_round(input int point, input int unsigned offset);
             64'(RAILS_FAIL));
 
   // run-result registers of the session, or of a run start after the wrap
-  exp = exp_words[0];
-  ift_read(REG_MISR_LO, low);
-  ift_read(REG_MISR_HI, high);
-  expect_eq($sformatf("MISR after %s", what), {high, low}, kept ? exp[EXP_MISR] : 64'(0));
-  ift_read(REG_CKPT_COUNT, value);
-  expect_eq($sformatf("CKPT_COUNT after %s", what), 64'(value[15:0]),
-            kept ? exp[EXP_CKPT_COUNT] : 64'(0));
-  ift_read(REG_PAT_DONE, value);
-  expect_eq($sformatf("PAT_DONE after %s", what), 64'(value[19:0]),
-            kept ? exp[EXP_PAT_DONE] : 64'(0));
-  ift_read(REG_FIRST_FAIL, value);
-  expect_eq($sformatf("FIRST_FAIL after %s", what), 64'(value),
-            kept ? 64'(valid_reg(exp[EXP_FIRST_FAIL])) : 64'(0));
+  if (kept) begin
+    exp = exp_words[0];
+    ift_read(REG_MISR_LO, low);
+    ift_read(REG_MISR_HI, high);
+    expect_eq($sformatf("MISR after %s", what), {high, low}, exp[EXP_MISR]);
+    ift_read(REG_CKPT_COUNT, value);
+    expect_eq($sformatf("CKPT_COUNT after %s", what), 64'(value[15:0]), exp[EXP_CKPT_COUNT]);
+    ift_read(REG_PAT_DONE, value);
+    expect_eq($sformatf("PAT_DONE after %s", what), 64'(value[19:0]), exp[EXP_PAT_DONE]);
+    ift_read(REG_FIRST_FAIL, value);
+    expect_eq($sformatf("FIRST_FAIL after %s", what), 64'(value),
+              64'(valid_reg(exp[EXP_FIRST_FAIL])));
+  end else begin
+    rst_expect_cleared($sformatf("after %s", what));
+  end
 
   // no descriptor fetch after a session end before the wrap
   while (ift_edge() < rst_drop_cycle + RST_LAST_WATCH) @(posedge clk);
@@ -930,22 +948,6 @@ task automatic rst_monitor_restart();
   ift_attempts = 0;
   ift_ends     = 0;
   ift_consumed = 0;
-endtask
-
-// Run-result registers at zero, as from a session start
-task automatic rst_expect_cleared(input string what);
-  logic [31:0] low;
-  logic [31:0] high;
-  logic [31:0] value;
-  ift_read(REG_MISR_LO, low);
-  ift_read(REG_MISR_HI, high);
-  expect_eq($sformatf("MISR %s", what), {high, low}, 64'(0));
-  ift_read(REG_FIRST_FAIL, value);
-  expect_eq($sformatf("FIRST_FAIL %s", what), 64'({value[31], value[15:0]}), 64'(0));
-  ift_read(REG_CKPT_COUNT, value);
-  expect_eq($sformatf("CKPT_COUNT %s", what), 64'(value[15:0]), 64'(0));
-  ift_read(REG_PAT_DONE, value);
-  expect_eq($sformatf("PAT_DONE %s", what), 64'(value[19:0]), 64'(0));
 endtask
 
 task automatic rst_wrap_round(input int unsigned k, input int point, input int unsigned offset);
