@@ -720,6 +720,10 @@ mb_rep_ded, mb_rep_sec      a double-bit and a corrected error in a repair
                             record
 mb_rowfast_groups,          row-fast order with four groups, every background,
 mb_groups3                  a pause and down elements; three groups
+mb_mark_w1                  marked reads with data 1 on the row background in
+                            the test and the verify pass, from a table whose
+                            last write is w1 and is followed by an element of
+                            reads alone
 mb_too_long, mb_no_write    runs refused at the descriptor check, no token
                             request
 mb_wdog_bound               RUN_WDOG written equal to the run length R, then

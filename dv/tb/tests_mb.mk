@@ -11,8 +11,8 @@ TB_CUT_SRCS += $(MB_RTL_SRCS) $(TB_DIR)/tb_mem_model.sv
 # ============================================================================
 MB_CASE_TESTS  := mb_clean_mbist mb_clean_mblb mb_clean_lbist mb_sa mb_tf mb_cf mb_af mb_spare_fault \
                   mb_rep0 mb_rep1 mb_rep2 mb_unrep mb_fuse_soft mb_soft_off mb_rep_ded mb_rep_sec \
-                  mb_rowfast_groups mb_groups3 mb_too_long mb_no_write mb_rep_off mb_spare_classes \
-                  mb_mblb_soft mb_mblb_unrep
+                  mb_rowfast_groups mb_groups3 mb_mark_w1 mb_too_long mb_no_write mb_rep_off \
+                  mb_spare_classes mb_mblb_soft mb_mblb_unrep
 MB_HIT_TESTS   := mb_abort_test mb_abort_verify mb_abort_apb_test mb_abort_apb_verify mb_wdog_test mb_wdog_verify mb_rst_test mb_rst_verify \
                   mb_axi_rst_test mb_axi_rst_verify mb_trst_test mb_trst_verify mb_rep_rst_test \
                   mb_rep_rst_verify mb_rep_rst_traffic mb_refuse_run mb_trst_insys_test mb_tlr_insys_verify \
