@@ -819,6 +819,14 @@ module nsn_kon_slice
     end
   end
 
+  // A clear acts before the event of its cycle, so a slice completing in
+  // the clear's cycle counts from zero
+  logic [IF_COUNT_W-1:0] slices_base;
+  logic [IF_COUNT_W-1:0] sessions_base;
+
+  assign slices_base   = i_if_clear ? '0 : slices_r;
+  assign sessions_base = i_if_clear ? '0 : sessions_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       result_valid_r   <= 1'b0;
@@ -860,9 +868,9 @@ module nsn_kon_slice
         result_valid_r <= 1'b1;
         last_pass_r    <= slice_pass_r;
         last_reason_r  <= slice_reason_r;
-        slices_r       <= slices_r + IF_COUNT_W'(1);
+        slices_r       <= slices_base + IF_COUNT_W'(1);
         if (final_r) begin
-          sessions_r <= sessions_r + IF_COUNT_W'(1);
+          sessions_r <= sessions_base + IF_COUNT_W'(1);
         end
         if (slice_fail_r && i_first_fail_vld) begin
           first_fail_vld_r <= 1'b1;
@@ -1078,6 +1086,11 @@ module nsn_kon_slice
   a_toggle_completed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     toggle_r != $past(toggle_r) |-> $past(done_slice));
+
+  // status after a clear: at most the slice of the clear's cycle counted
+  a_clear_counts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_if_clear |=> (slices_r == IF_COUNT_W'(result_valid_r)) && (sessions_r <= slices_r));
 `endif
 
 endmodule
