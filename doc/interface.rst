@@ -234,8 +234,8 @@ TRST*, TLR      The TAP returns to Test-Logic-Reset with IDCODE selected. A
                 run or compression session owned by the TAP is aborted. An
                 in-system run continues.
 i_rep_rst_n     Every repair register and the repair-loaded flag clear, and
-                the repairs are loaded again from OTP before the partition
-                runs (section 15.14).
+                the repairs are loaded again from OTP as section 15.14
+                states.
 =============== ===============================================================
 
 The partition reset ``o_part_rst_n`` is low exactly when the fence is
@@ -963,6 +963,10 @@ CTRL.COMP_ENTER and ATE_CTRL entry  the APB session is entered, the ATE_CTRL
                                     command is refused with error
 LOCKOUT clear and a lockout         the new event wins, LOCKOUT stays set
 MB_STATUS clear and its event       the new event wins, the bit stays set
+IF_CLEAR and a slice completion     the clear acts first, then the slice's
+                                    result is recorded and counted in
+                                    IF_SLICES and, for a session's final
+                                    slice, IF_SESSIONS
 REG_ACCESS write to CTRL            refused with error, runs are controlled
                                     through ATE_CTRL
 REP_CTRL.LOAD and READ together     refused (APB: PSLVERR), no command
@@ -2203,11 +2207,14 @@ i_rep_rst_n     Every repair register, every analyzer and LOADED, REP_DED,
                 REP_TIMEOUT and SOFT_SEEN clear. A run in progress goes on
                 and fails with reason REP_LOAD, unless an earlier cause is
                 kept, and the records are loaded from OTP before its
-                partition reset is released. A load command is such a run,
-                and its window load does not replace the load from OTP
-                (section 15.10). A run that starts while i_rep_rst_n is
-                already low gives its own verdict, and the load at its end
-                is made as section 15.10 states. With the partition running
+                partition reset is released. A repair reset whose first
+                cycle is the last cycle of that hold finds the partition
+                released and is handled as one with the partition running.
+                A load command is such a run, and its window load does not
+                replace the load from OTP (section 15.10). A run that
+                starts while i_rep_rst_n is already low gives its own
+                verdict, and the load at its end is made as section 15.10
+                states. With the partition running
                 outside a run, the fence closes and drains, the partition
                 reset is asserted, the key-on rails drop to fail with
                 reason REP_LOAD, an in-field session ends with an in-field
