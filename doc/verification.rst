@@ -48,7 +48,10 @@ tb_nsn_kon      every start source and fail reason, watchdogs, soft start,
                 repair-loaded flag falling in each slice phase and up to
                 the cycle before the first partition clock edge, alone or
                 one edge after the repair reset, with the partition reset
-                before that edge and the reload before its release
+                before that edge and the reload before its release, and
+                an IF_CLEAR pulse at each edge from four before to three
+                after a slice completion (passing or failing, final or
+                not) or a refused APB or TAP start
 tb_nsn_fence    random AXI4 traffic through closes and reopens, interconnect
                 reset, clamped outputs, nothing cut, lost or duplicated
 tb_nsn_gld      OTP latency and backpressure, SECDED injection, stale

@@ -1985,6 +1985,344 @@ module tb_nsn_kon;
   endtask
 
   // ==========================================================================
+  // IF_CLEAR against the events it zeroes
+  // ==========================================================================
+  // A clear pulse sampled at the same edge as an event is in the event's
+  // cycle, and the clear acts first. Offsets count edges from the event's
+  // edge, so offset 0 is the meeting and a negative offset a clear before.
+  localparam int CLEAR_LEAD = 4;
+  localparam int CLEAR_LAG  = 3;
+
+  localparam int unsigned OUT_RECORDED = 0;
+  localparam int unsigned OUT_ZEROED   = 1;
+  localparam int unsigned OUT_OTHER    = 2;
+
+  int          completion_cycles;  // token request to completion edge, run without a clear
+  int          t_clear;
+  int          t_end;
+  int unsigned clear_out [CLEAR_LEAD + CLEAR_LAG + 1];
+
+  // The slice that meets the clear comes after passing slices, so a count
+  // left at its old value plus one reads 2 or more. Ahead of a passing
+  // slice a whole session has completed as well.
+  function automatic int unsigned clear_slices_ahead(bit final_slice, bit failing);
+    if (failing) begin
+      return 1;
+    end
+    return final_slice ? 1 : 2;
+  endfunction
+
+  // Strings are chosen by if, because a choice between two literals of
+  // different lengths prints padded in Verilator.
+  function automatic string clear_slice_name(bit final_slice, bit failing);
+    string result;
+    string kind;
+    result = failing ? "failing" : "passing";
+    if (final_slice) begin
+      kind = "final";
+    end else begin
+      kind = "non-final";
+    end
+    return {result, " ", kind, " slice"};
+  endfunction
+
+  task automatic clear_slice_reach(bit final_slice, bit failing);
+    if (failing) begin
+      ifm_slices     = final_slice ? 2 : 3;
+      ifm_fail_slice = 1;
+    end else begin
+      ifm_slices = final_slice ? 1 : 2;
+    end
+    enable_if();
+    wait_slices(clear_slices_ahead(final_slice, failing));
+    expect_pass_slice();
+    wait_req();
+  endtask
+
+  task automatic wait_toggle(int unsigned from, int unsigned limit = 5_000);
+    int unsigned k;
+    k = 0;
+    while (toggles == from && k < limit) begin
+      step();
+      #3;
+      k++;
+    end
+    if (toggles == from) begin
+      fail("slice not completed");
+    end
+  endtask
+
+  task automatic wait_inactive(int unsigned limit = 2_000);
+    int unsigned k;
+    k = 0;
+    while (if_active && k < limit) begin
+      step();
+      k++;
+    end
+    t_end = int'(cycles);
+    if (if_active) begin
+      fail("in-field testing did not end after the failing slice");
+    end
+  endtask
+
+  // The counts must move at the edge at which o_if_toggle changes, so the
+  // clear meets the completion in the cycle before that change.
+  task automatic clear_slice_time(bit final_slice, bit failing);
+    int                    anchor;
+    int unsigned           toggles_before;
+    int unsigned           k;
+    logic [IF_COUNT_W-1:0] slices_before;
+    logic [IF_COUNT_W-1:0] sessions_before;
+    begin_if_case({"in-field: completion time of a ", clear_slice_name(final_slice, failing)});
+    clear_slice_reach(final_slice, failing);
+    anchor          = int'(cycles);
+    toggles_before  = toggles;
+    slices_before   = if_status.slices;
+    sessions_before = if_status.sessions;
+    k               = 0;
+    while (toggles == toggles_before && k < 5_000) begin
+      if (if_status.slices != slices_before || if_status.sessions != sessions_before) begin
+        fail("counts moved before o_if_toggle changed");
+      end
+      step();
+      #3;
+      k++;
+    end
+    if (toggles == toggles_before || if_status.slices != slices_before + 1
+        || if_status.sessions != sessions_before + IF_COUNT_W'(final_slice)) begin
+      fail($sformatf("counts %0d and %0d at the o_if_toggle change, from %0d and %0d",
+                     if_status.slices, if_status.sessions, slices_before, sessions_before));
+    end
+    completion_cycles = t_toggle - anchor;
+    $display("tb_nsn_kon: %s completes %0d cycles after its token request",
+             clear_slice_name(final_slice, failing), completion_cycles);
+
+    // The expected values after a later clear hold only if the session of
+    // a failing slice, which sets FAIL and LAST_REASON, ends with it.
+    if (failing) begin
+      wait_inactive();
+      if (t_end != t_toggle) begin
+        fail($sformatf("session ends %0d cycles after its failing slice completes",
+                       t_end - t_toggle));
+      end
+    end else begin
+      disable_if();
+    end
+    wait_if_end();
+  endtask
+
+  // One clear at an offset from the completion of the slice. Clear first:
+  // the slice's result and its counts (IF_SESSIONS only for a final
+  // slice). Completion first: every field that IF_CLEAR zeroes reads 0.
+  task automatic clear_slice_case(int offset, bit final_slice, bit failing,
+                                  output int unsigned outcome);
+    int          anchor;
+    int          at;
+    int unsigned toggles_before;
+    bit          first;
+    string       order;
+    if_status_t  seen;
+    if_status_t  want;
+    if_status_t  zero;
+    begin_if_case($sformatf("in-field: IF_CLEAR at offset %0d from the completion of a %s", offset,
+                            clear_slice_name(final_slice, failing)));
+    clear_slice_reach(final_slice, failing);
+    anchor = int'(cycles);
+    toggles_before = toggles;
+
+    // the pulse is sampled at the edge after the falling edge that sets it
+    step(completion_cycles + offset - 1);
+    if_clear <= 1'b1;
+    t_clear = int'(cycles) + 1;
+    step();
+    if_clear <= 1'b0;
+    if (offset < 0) begin
+      wait_toggle(toggles_before);
+    end
+    step(2);
+    #3;
+    if (toggles != toggles_before + 1) begin
+      fail($sformatf("%0d slices completed around the clear, expected 1", toggles - toggles_before));
+    end
+    if (t_toggle != anchor + completion_cycles) begin
+      fail($sformatf("completion at cycle %0d, %0d in the run without a clear", t_toggle,
+                     anchor + completion_cycles));
+    end
+    at = t_clear - t_toggle;
+
+    // read after the session end for a failing slice
+    if (failing) begin
+      wait_inactive();
+      step(2);
+    end
+    seen  = if_status;
+    first = (at <= 0);
+    if (first) begin
+      order = "clear";
+    end else begin
+      order = "completion";
+    end
+    zero  = '0;
+    want  = '0;
+    if (first) begin
+      want.result_valid = 1'b1;
+      want.last_pass    = !failing;
+      want.slices       = IF_COUNT_W'(1);
+      want.sessions     = IF_COUNT_W'(final_slice);
+      if (failing) begin
+        want.last_reason    = RSN_CKPT_FAIL;
+        want.fail           = 1'b1;
+        want.first_fail_vld = 1'b1;
+        want.first_fail_idx = CNT16_W'(2);
+      end
+    end
+    if (seen.slices > 1 || seen.sessions > 1 || seen.slices != IF_COUNT_W'(seen.result_valid)) begin
+      fail($sformatf("counts after a clear at offset %0d: slices %0d sessions %0d with valid %0b",
+                     at, seen.slices, seen.sessions, seen.result_valid));
+    end
+    if (seen.slices != want.slices || seen.sessions != want.sessions) begin
+      fail($sformatf("clear at offset %0d, %s first: slices %0d sessions %0d, expected %0d and %0d",
+                     at, order, seen.slices, seen.sessions, want.slices, want.sessions));
+    end
+    if (seen.result_valid != want.result_valid || seen.last_pass != want.last_pass
+        || seen.last_reason != want.last_reason || seen.fail != want.fail
+        || seen.start_refused != want.start_refused) begin
+      fail($sformatf("clear at offset %0d, %s first: valid %0b pass %0b reason %s fail %0b refused %0b, expected %0b %0b %s %0b %0b",
+                     at, order, seen.result_valid, seen.last_pass, seen.last_reason.name(),
+                     seen.fail, seen.start_refused, want.result_valid, want.last_pass,
+                     want.last_reason.name(), want.fail, want.start_refused));
+    end
+    if (seen.first_fail_vld != want.first_fail_vld || seen.first_fail_idx != want.first_fail_idx) begin
+      fail($sformatf("clear at offset %0d, %s first: first fail %0b/%0d, expected %0b/%0d", at,
+                     order, seen.first_fail_vld, seen.first_fail_idx, want.first_fail_vld,
+                     want.first_fail_idx));
+    end
+    if (seen.misses != 0 || (!failing && (!if_pass_rail || if_fail_rail))) begin
+      fail($sformatf("clear at offset %0d changed the rails or the skip count", at));
+    end
+    outcome = clear_outcome(seen, want, zero);
+
+    if (failing) begin
+      wait_if_end();
+    end else begin
+      disable_if();
+      wait_if_end();
+    end
+  endtask
+
+  // Fields that IF_CLEAR zeroes, compared with one reading
+  function automatic bit clear_fields_match(if_status_t a, if_status_t b);
+    return a.result_valid == b.result_valid && a.last_pass == b.last_pass
+        && a.last_reason == b.last_reason && a.fail == b.fail
+        && a.start_refused == b.start_refused && a.slices == b.slices
+        && a.sessions == b.sessions && a.first_fail_vld == b.first_fail_vld
+        && a.first_fail_idx == b.first_fail_idx;
+  endfunction
+
+  // The outcome of a clear at or before the event, or after it
+  function automatic int unsigned clear_outcome(if_status_t seen, if_status_t recorded,
+                                                if_status_t zeroed);
+    if (clear_fields_match(seen, recorded) && recorded != zeroed) begin
+      return OUT_RECORDED;
+    end
+    if (clear_fields_match(seen, zeroed)) begin
+      return OUT_ZEROED;
+    end
+    return OUT_OTHER;
+  endfunction
+
+  // Over the sweep the outcome must change exactly once, from the event
+  // recorded to every field zeroed, between offsets 0 and 1.
+  task automatic expect_one_switch(string what);
+    int    switches;
+    int    at;
+    string row;
+    switches = 0;
+    at       = 0;
+    row      = "";
+    foreach (clear_out[k]) begin
+      row = {row, (clear_out[k] == OUT_RECORDED) ? "R" : (clear_out[k] == OUT_ZEROED) ? "Z" : "?"};
+      if (k > 0 && clear_out[k] != clear_out[k-1]) begin
+        switches++;
+        at = k - CLEAR_LEAD;
+      end
+    end
+    $display("tb_nsn_kon: IF_CLEAR against %s, offsets %0d to %0d: %s", what, -CLEAR_LEAD,
+             CLEAR_LAG, row);
+    if (switches != 1 || at != 1 || clear_out[0] != OUT_RECORDED
+        || clear_out[CLEAR_LEAD+CLEAR_LAG] != OUT_ZEROED) begin
+      fail($sformatf("IF_CLEAR against %s: outcomes %s, expected one switch after offset 0",
+                     what, row));
+    end
+  endtask
+
+  task automatic clear_slice_sweep(bit final_slice, bit failing);
+    int unsigned outcome;
+    clear_slice_time(final_slice, failing);
+    for (int offset = -CLEAR_LEAD; offset <= CLEAR_LAG; offset++) begin
+      clear_slice_case(offset, final_slice, failing, outcome);
+      clear_out[offset+CLEAR_LEAD] = outcome;
+    end
+    expect_one_switch({"the completion of a ", clear_slice_name(final_slice, failing)});
+  endtask
+
+  // One clear at an offset from a start refused between slices. The clear
+  // also zeroes the result of the passing slice ahead.
+  task automatic clear_refusal_case(int offset, bit from_tap, output int unsigned outcome);
+    int         t_start;
+    int         last;
+    if_status_t seen;
+    if_status_t want;
+    if_status_t zero;
+    begin_if_case($sformatf("in-field: IF_CLEAR at offset %0d from a refused %s start", offset,
+                            from_tap ? "TAP" : "APB"));
+    enable_if();
+    wait_slices(1);
+    expect_pass_slice();
+    step(5);
+    if (if_status.in_slice || pwr_req || if_status.start_refused) begin
+      fail("refusal case: not between slices");
+    end
+    t_start = int'(cycles) + CLEAR_LEAD + 1;
+    t_clear = t_start + offset;
+    last    = (t_clear > t_start) ? t_clear : t_start;
+    while (int'(cycles) < last) begin
+      reg_start <= !from_tap && (int'(cycles) + 1 == t_start);
+      tap_start <= from_tap && (int'(cycles) + 1 == t_start);
+      if_clear  <= (int'(cycles) + 1 == t_clear);
+      step();
+    end
+    reg_start <= 1'b0;
+    tap_start <= 1'b0;
+    if_clear  <= 1'b0;
+    step(3);
+    seen = if_status;
+    zero = '0;
+    want = '0;
+    want.start_refused = (offset <= 0);
+    if (!clear_fields_match(seen, want)) begin
+      fail($sformatf("clear at offset %0d from a refused start: refused %0b slices %0d valid %0b pass %0b, expected refused %0b and the rest zero",
+                     offset, seen.start_refused, seen.slices, seen.result_valid, seen.last_pass,
+                     want.start_refused));
+    end
+    if (busy || !if_active || !if_pass_rail) begin
+      fail("refused start changed the run or the rails");
+    end
+    outcome = clear_outcome(seen, want, zero);
+    disable_if();
+    wait_if_end();
+  endtask
+
+  task automatic clear_refusal_sweep(bit from_tap);
+    int unsigned outcome;
+    for (int offset = -CLEAR_LEAD; offset <= CLEAR_LAG; offset++) begin
+      clear_refusal_case(offset, from_tap, outcome);
+      clear_out[offset+CLEAR_LEAD] = outcome;
+    end
+    expect_one_switch({"a refused ", from_tap ? "TAP" : "APB", " start"});
+  endtask
+
+  // ==========================================================================
   // Scenarios
   // ==========================================================================
   int unsigned count_before;
@@ -2549,6 +2887,14 @@ module tb_nsn_kon;
         || if_status.result_valid || if_status.last_reason != RSN_NONE) begin
       fail("IF_CLEAR left status");
     end
+
+    // IF_CLEAR meeting a slice completion or a refused start
+    clear_slice_sweep(1'b0, 1'b0);
+    clear_slice_sweep(1'b1, 1'b0);
+    clear_slice_sweep(1'b0, 1'b1);
+    clear_slice_sweep(1'b1, 1'b1);
+    clear_refusal_sweep(1'b0);
+    clear_refusal_sweep(1'b1);
 
     begin_if_case("in-field: CRC mismatch, no part_rst_cycles");
     ifm_crc_slice       = 0;
