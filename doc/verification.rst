@@ -160,6 +160,20 @@ meet_abort_tap          i_sm_start and i_sm_abort, ATE_CTRL start and
                         ignored and the run passes, an abort after the
                         start was taken ends the run with ABORT, and every
                         start gets a verdict within the bound
+if_clear_meet           an APB write of IF_CLEAR swept from 10 cycles
+                        before to 4 after the o_if_toggle change of a
+                        non-final and of a final slice, one slice a point,
+                        on case if_clear (two slices a session, IF_PERIOD
+                        1,500). The change is predicted from the slice's
+                        token request and checked at the pins afterwards.
+                        IF_SLICES and IF_SESSIONS read 0 or 1 and agree
+                        with RESULT_VALID and LAST_PASS, and the outcome
+                        switches once. An access phase two or more cycles
+                        ahead of the change, whose clear reaches the
+                        key-on manager no later than the completion,
+                        leaves the slice counted, and a later one leaves
+                        zeros. The other slice of each session runs
+                        without a clear and counts on
 runtime                 the requirement's key-on run, start to verdict
 mb_runtime              MBIST phase of the four fixture memories in two
                         groups with a verify pass over two of them: MB_CYCLES
@@ -951,6 +965,10 @@ cg_rst_wrap           how a session ends after i_rep_rst_n     at each drop of r
                       slice, between slices, in the token      and the pin's offset in the cycle
                       wait, in the next slice), each at four
                       offsets in the cycle
+cg_if_clear_meet      an IF_CLEAR write whose clear meets the  at the end of the if_clear_meet
+                      completion of a non-final and of a       sweep, from its last offset with
+                      final slice at the key-on manager        the slice counted before the
+                                                               first with zeros
 ===================== ======================================== ==================================
 
 Traffic at a reset is, for i_rst_n, an APB access, a partition-side AXI4
@@ -1066,3 +1084,10 @@ slice 0 is not tested at the top level, because the specification gives
 neither the golden FIFO depth nor the edge of a slice's decision. A read
 after a slice's decision while its fence is still in reset is tested in
 tb_nsn_kon only.
+
+if_clear_meet sweeps IF_CLEAR across the completion of passing slices
+with an idle AXI4 port. A clear that meets a failing slice, a slice ended
+by an abort or a slice that waited for i_axi_rst_n is not tested at the
+top level. The test takes the edge at which IF_STATUS takes a slice's
+result to be the edge of its o_if_toggle change, which section 14.2 of
+the specification states for a slice that waited for i_axi_rst_n.

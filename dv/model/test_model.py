@@ -1366,7 +1366,7 @@ def test_stuck_input_changes_its_slice_only(taps):
 
 
 IF_CASES = ["if_n2", "if_n4", "if_n8", "if_base", "if_ckpt_fail", "if_final_fail",
-            "if_ded_golden", "if_ded_mask", "if_ded_desc", "if_stuck", "if_ded_ahead"]
+            "if_ded_golden", "if_ded_mask", "if_ded_desc", "if_stuck", "if_ded_ahead", "if_clear"]
 
 
 def read_infield(path):

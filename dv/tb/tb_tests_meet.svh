@@ -802,6 +802,244 @@ task automatic meet_abort_tap();
   end
 endtask
 
+// ============================================================================
+// IF_CLEAR and a slice completion
+// ============================================================================
+// One slice a point, with an IF_CLEAR write whose access phase is d cycles
+// from the edge at which o_if_toggle changes. The write reaches the key-on
+// manager in the cycle after its access phase (section 12.3), and
+// o_if_toggle and IF_STATUS take the end of a slice at one edge (section
+// 14.2), so the completion is in the cycle before that edge. The clear
+// meets it at d = -2, where it acts first and the slice is counted, and
+// from d = -1 on the counts read 0. Section 14.2 states the common edge
+// for a slice that waited for i_axi_rst_n, and the test takes it for every
+// slice.
+localparam int MEET_CLEAR_FIRST = -10;
+localparam int MEET_CLEAR_LAST = 4;
+localparam int MEET_CLEAR_MEET = -2;
+localparam int unsigned MEET_CLEAR_READ_DELAY = 6;
+
+// Outcomes of a cleared slice
+localparam int unsigned MEET_COUNTED = 1;
+localparam int unsigned MEET_ZEROED = 2;
+
+covergroup cg_if_clear_meet with function sample (bit final_slice);
+  cp_slice: coverpoint final_slice {bins earlier = {1'b0}; bins final_slice = {1'b1};}
+endgroup
+
+cg_if_clear_meet if_clear_meet_cov = new;
+
+// Edges of the o_if_toggle changes and of the access phase of the last
+// IF_CLEAR write, taken in the low phase
+int unsigned     meet_clear_toggles = 0;
+longint unsigned meet_clear_toggle_edge = 0;
+longint unsigned meet_clear_access_edge = 0;
+logic            meet_clear_toggle_q = 1'b0;
+
+always @(negedge clk) begin
+  if (if_toggle !== meet_clear_toggle_q && cycle > 0) begin
+    meet_clear_toggles++;
+    meet_clear_toggle_edge = ift_edge();
+  end
+  meet_clear_toggle_q = if_toggle;
+  if (psel === 1'b1 && penable === 1'b1 && pwrite === 1'b1 && paddr === REG_IF_CLEAR) begin
+    meet_clear_access_edge = ift_edge();
+  end
+end
+
+// Edges from the token request to the o_if_toggle change of each slice of
+// the session, from an undisturbed session
+longint unsigned meet_clear_lead[IFT_SLICES_MAX];
+
+function automatic string meet_clear_slice_name(input int unsigned k);
+  return ift_final[k] ? "final slice" : "non-final slice";
+endfunction
+
+// Slice k of the session, with the clear at offset d or without a clear.
+// Its o_if_toggle change is predicted from its token request and checked
+// afterwards, so that a wrong prediction fails instead of moving the point.
+task automatic meet_clear_slice(input int unsigned k, input bit clear, input int d,
+                                output int unsigned outcome);
+  string           what;
+  int unsigned     a;
+  int unsigned     toggles;
+  longint unsigned request;
+  longint unsigned predicted;
+  longint unsigned target;
+  longint unsigned opened;
+  logic     [31:0] slices_before;
+  logic     [31:0] sessions_before;
+  logic     [31:0] slices;
+  logic     [31:0] sessions;
+  logic     [31:0] status;
+  bit              counted;
+
+  if (clear) begin
+    what = $sformatf("IF_CLEAR at offset %0d from the o_if_toggle change of %s %0d", d,
+                     meet_clear_slice_name(k), k);
+  end else begin
+    what = $sformatf("%s %0d without a clear, in the sweep at offset %0d", meet_clear_slice_name(k),
+                     k, d);
+  end
+  outcome = MEET_NONE;
+  ift_read(REG_IF_SLICES, slices_before);
+  ift_read(REG_IF_SESSIONS, sessions_before);
+
+  // token request
+  for (int unsigned i = 0; i < 2 * ift_period && ift_attempts == ift_consumed; i++) begin
+    @(posedge clk);
+  end
+  if (ift_attempts == ift_consumed) begin
+    fail($sformatf("%s: no token request within %0d cycles", what, 2 * ift_period));
+    return;
+  end
+  a         = ift_consumed;
+  request   = ift_req_rise[a] - 1;
+  predicted = request + meet_clear_lead[k];
+  target    = longint'(predicted) + d;
+  toggles   = meet_clear_toggles;
+
+  // clear and completion
+  fork
+    begin
+      if (clear) begin
+        ift_until_edge(what, target - 2);
+        #(DRIVE_SKEW_PS);
+        ift_write(REG_IF_CLEAR, 32'h1);
+      end
+    end
+    begin
+      for (int unsigned i = 0; i < 2 * ift_period && meet_clear_toggles == toggles; i++) begin
+        @(posedge clk);
+      end
+    end
+  join
+  ift_next_end(what);
+  wait_cycles(MEET_CLEAR_READ_DELAY);
+
+  // placement at the pins
+  if (meet_clear_toggles - toggles != 1) begin
+    fail($sformatf("%s: %0d o_if_toggle changes in the slice", what, meet_clear_toggles - toggles));
+    return;
+  end
+  if (meet_clear_toggle_edge != predicted) begin
+    fail($sformatf("%s: o_if_toggle changed at edge %0d, predicted %0d from the token request at edge %0d, so the offset is not the one swept",
+                   what, meet_clear_toggle_edge, predicted, request));
+    return;
+  end
+  if (clear && meet_clear_access_edge != target) begin
+    fail($sformatf("%s: access phase at edge %0d, not at edge %0d", what, meet_clear_access_edge,
+                   target));
+    return;
+  end
+  ift_check_pass_pins(k, 1'b0);
+  expect_eq($sformatf("%s: in-field rails", what), 64'({if_pass_rail, if_fail_rail}),
+            64'(RAILS_PASS));
+
+  // counts and result
+  ift_read(REG_IF_SLICES, slices);
+  ift_read(REG_IF_SESSIONS, sessions);
+  ift_read(REG_IF_STATUS, status);
+  ift_expect_status(what, 32'h0003_FFF3, 32'h0000_0001);
+  counted = status[IF_ST_RESULT_VALID];
+  if (!clear) begin
+    expect_eq($sformatf("%s: IF_SLICES", what), 64'(slices), 64'(slices_before) + 1);
+    expect_eq($sformatf("%s: IF_SESSIONS", what), 64'(sessions),
+              64'(sessions_before) + 64'(ift_final[k]));
+    expect_eq($sformatf("%s: IF_STATUS.RESULT_VALID", what), 64'(counted), 64'(1));
+    expect_eq($sformatf("%s: IF_STATUS.LAST_PASS", what), 64'(status[IF_ST_LAST_PASS]), 64'(1));
+    return;
+  end
+
+  outcome = counted ? MEET_COUNTED : MEET_ZEROED;
+  opened  = ift_open[a] - 1;
+  $display("RESULT: %s: access phase at edge %0d, fence open at %0d, o_if_toggle at %0d, IF_SLICES %0d before and %0d after, IF_SESSIONS %0d before and %0d after, IF_STATUS 0x%08h, %s",
+           what, meet_clear_access_edge, opened, meet_clear_toggle_edge, slices_before, slices,
+           sessions_before, sessions, status, counted ? "clear first" : "completion first");
+  if (slices > 1 || sessions > 1) begin
+    fail($sformatf("%s: IF_SLICES %0d and IF_SESSIONS %0d after a clear in the slice", what,
+                   slices, sessions));
+  end
+  expect_eq($sformatf("%s: IF_SLICES with RESULT_VALID %0d", what, counted), 64'(slices),
+            64'(counted));
+  expect_eq($sformatf("%s: IF_SESSIONS with RESULT_VALID %0d", what, counted), 64'(sessions),
+            64'(counted && ift_final[k]));
+  expect_eq($sformatf("%s: IF_STATUS.LAST_PASS with RESULT_VALID %0d", what, counted),
+            64'(status[IF_ST_LAST_PASS]), 64'(counted));
+  if (d <= MEET_CLEAR_MEET && !counted) begin
+    fail($sformatf("%s: slice not counted, although the clear reached the key-on manager no later than the completion",
+                   what));
+  end
+  if (d > MEET_CLEAR_MEET && counted) begin
+    fail($sformatf("%s: slice counted, although the clear reached the key-on manager after the completion",
+                   what));
+  end
+endtask
+
+task automatic meet_if_clear();
+  int unsigned slices_done;
+  int unsigned outcomes[IFT_SLICES_MAX][$];
+  int unsigned points[$];
+  int unsigned outcome;
+  int          first_zero;
+
+  ift_keyon();
+  if (ift_slices != 2 || ift_final[0] || !ift_final[1]) begin
+    $fatal(1, "%s needs a case of two slices a session", test_name);
+  end
+  wait_part_out_of_reset(4000);
+
+  // the lead of each slice, from an undisturbed session
+  slices_done = 0;
+  ift_enable();
+  for (int unsigned k = 0; k < ift_slices; k++) begin
+    ift_pass_slices(k, 1, slices_done, 1'b1);
+    meet_clear_lead[k] = meet_clear_toggle_edge - (ift_req_rise[ift_consumed-1] - 1);
+    $display("RESULT: %s %0d: o_if_toggle %0d edges after the token request, %0d after the fence opening",
+             meet_clear_slice_name(k), k, meet_clear_lead[k],
+             meet_clear_toggle_edge - (ift_open[ift_consumed-1] - 1));
+  end
+
+  // One sweep for each slice of the session, from early offsets to late
+  // ones. The other slice runs without a clear, so every clear finds
+  // IF_SLICES at 1 or more, and IF_SESSIONS too up to the switch, and a
+  // count that the clear missed reads 2 or more.
+  for (int unsigned swept = 0; swept < ift_slices; swept++) begin
+    for (int d = MEET_CLEAR_FIRST; d <= MEET_CLEAR_LAST; d++) begin
+      for (int unsigned k = 0; k < ift_slices; k++) begin
+        meet_clear_slice(k, k == swept, d, outcome);
+        if (k == swept) outcomes[swept].push_back(outcome);
+      end
+    end
+  end
+
+  // one switch, from the clear first to the completion first
+  for (int unsigned k = 0; k < ift_slices; k++) begin
+    points = outcomes[k];
+    meet_expect_order($sformatf("IF_CLEAR across the completion of the %s",
+                                meet_clear_slice_name(k)), points, MEET_COUNTED, MEET_ZEROED);
+    first_zero = MEET_CLEAR_LAST + 1;
+    foreach (points[n]) begin
+      if (points[n] == MEET_ZEROED && first_zero > MEET_CLEAR_LAST) begin
+        first_zero = MEET_CLEAR_FIRST + n;
+      end
+    end
+    if (first_zero <= MEET_CLEAR_FIRST || first_zero > MEET_CLEAR_LAST ||
+        points[first_zero-MEET_CLEAR_FIRST-1] != MEET_COUNTED) begin
+      fail($sformatf("IF_CLEAR across the completion of the %s: no switch inside offsets %0d to %0d",
+                     meet_clear_slice_name(k), MEET_CLEAR_FIRST, MEET_CLEAR_LAST));
+    end else begin
+      if_clear_meet_cov.sample(ift_final[k]);
+      $display("RESULT: %s: the clear meets the completion at offset %0d, completion first from offset %0d",
+               meet_clear_slice_name(k), first_zero - 1, first_zero);
+    end
+  end
+
+  ift_write(REG_IF_CTRL, ift_ctrl_word(1'b0));
+  ift_expect_end("the disable after the sweep", IFT_ANY_REASON, 0);
+  ift_expect_keyon("after the sweep");
+endtask
+
 task automatic run_tests_meet(input string name, output bit handled);
   handled = 1'b1;
   unique case (name)
@@ -815,6 +1053,7 @@ task automatic run_tests_meet(input string name, output bit handled);
     "meet_abort_ctrl": meet_abort_ctrl();
     "meet_abort_pin":  meet_abort_pin();
     "meet_abort_tap":  meet_abort_tap();
+    "if_clear_meet":   meet_if_clear();
     default:           handled = 1'b0;
   endcase
 endtask
