@@ -1491,16 +1491,23 @@ module tb_nsn_kon;
     end
   endtask
 
-  task automatic wait_if_end(int unsigned limit = 20_000);
+  int t_end;  // cycle in which in-field testing was last seen ending
+
+  task automatic wait_inactive(int unsigned limit = 2_000);
     int unsigned k;
     k = 0;
     while (if_active && k < limit) begin
       step();
       k++;
     end
+    t_end = int'(cycles);
     if (if_active) begin
       fail("in-field testing did not end");
     end
+  endtask
+
+  task automatic wait_if_end(int unsigned limit = 20_000);
+    wait_inactive(limit);
     wait_record();
     step(2);
   endtask
@@ -1999,7 +2006,6 @@ module tb_nsn_kon;
 
   int          completion_cycles;  // token request to completion edge, run without a clear
   int          t_clear;
-  int          t_end;
   int unsigned clear_out [CLEAR_LEAD + CLEAR_LAG + 1];
 
   // The slice that meets the clear comes after passing slices, so a count
@@ -2052,18 +2058,6 @@ module tb_nsn_kon;
     end
   endtask
 
-  task automatic wait_inactive(int unsigned limit = 2_000);
-    int unsigned k;
-    k = 0;
-    while (if_active && k < limit) begin
-      step();
-      k++;
-    end
-    t_end = int'(cycles);
-    if (if_active) begin
-      fail("in-field testing did not end after the failing slice");
-    end
-  endtask
 
   // The counts must move at the edge at which o_if_toggle changes, so the
   // clear meets the completion in the cycle before that change.
