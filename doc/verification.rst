@@ -1088,6 +1088,7 @@ tb_nsn_kon only.
 if_clear_meet sweeps IF_CLEAR across the completion of passing slices
 with an idle AXI4 port. A clear that meets a failing slice, a slice ended
 by an abort or a slice that waited for i_axi_rst_n is not tested at the
-top level. The test takes the edge at which IF_STATUS takes a slice's
+top level. A clear that meets a failing slice is tested in tb_nsn_kon.
+The test takes the edge at which IF_STATUS takes a slice's
 result to be the edge of its o_if_toggle change, which section 14.2 of
 the specification states for a slice that waited for i_axi_rst_n.
