@@ -52,6 +52,8 @@ int unsigned     meet_toggles = 0;
 int unsigned     meet_pwr_rises = 0;
 longint unsigned meet_write_cycle = 0;
 longint unsigned meet_pin_cycle = 0;
+longint unsigned meet_toggle_edge = 0;  // edge of the last o_if_toggle change
+longint unsigned meet_clear_access_edge = 0;  // access phase of the last IF_CLEAR write
 logic            meet_busy_q = 1'b0;
 logic            meet_toggle_q = 1'b0;
 logic            meet_pwr_q = 1'b0;
@@ -61,10 +63,16 @@ always @(negedge clk) begin
     meet_busy_rises++;
     meet_busy_cycle = cycle;
   end
-  if (if_toggle !== meet_toggle_q && cycle > 0) meet_toggles++;
+  if (if_toggle !== meet_toggle_q && cycle > 0) begin
+    meet_toggles++;
+    meet_toggle_edge = ift_edge();
+  end
   if (pwr_req === 1'b1 && meet_pwr_q !== 1'b1) meet_pwr_rises++;
   if (otp_req === 1'b1 && otp_gnt === 1'b1 && otp_addr === otp_base) meet_otp_runs++;
   if (psel === 1'b1 && penable === 1'b1 && pwrite === 1'b1) meet_write_cycle = cycle;
+  if (psel === 1'b1 && penable === 1'b1 && pwrite === 1'b1 && paddr === REG_IF_CLEAR) begin
+    meet_clear_access_edge = ift_edge();
+  end
   meet_busy_q   = busy;
   meet_toggle_q = if_toggle;
   meet_pwr_q    = pwr_req;
@@ -829,24 +837,6 @@ endgroup
 
 cg_if_clear_meet if_clear_meet_cov = new;
 
-// Edges of the o_if_toggle changes and of the access phase of the last
-// IF_CLEAR write, taken in the low phase
-int unsigned     meet_clear_toggles = 0;
-longint unsigned meet_clear_toggle_edge = 0;
-longint unsigned meet_clear_access_edge = 0;
-logic            meet_clear_toggle_q = 1'b0;
-
-always @(negedge clk) begin
-  if (if_toggle !== meet_clear_toggle_q && cycle > 0) begin
-    meet_clear_toggles++;
-    meet_clear_toggle_edge = ift_edge();
-  end
-  meet_clear_toggle_q = if_toggle;
-  if (psel === 1'b1 && penable === 1'b1 && pwrite === 1'b1 && paddr === REG_IF_CLEAR) begin
-    meet_clear_access_edge = ift_edge();
-  end
-end
-
 // Edges from the token request to the o_if_toggle change of each slice of
 // the session, from an undisturbed session
 longint unsigned meet_clear_lead[IFT_SLICES_MAX];
@@ -897,7 +887,7 @@ task automatic meet_clear_slice(input int unsigned k, input bit clear, input int
   request   = ift_req_rise[a] - 1;
   predicted = request + meet_clear_lead[k];
   target    = longint'(predicted) + d;
-  toggles   = meet_clear_toggles;
+  toggles   = meet_toggles;
 
   // clear and completion
   fork
@@ -909,7 +899,7 @@ task automatic meet_clear_slice(input int unsigned k, input bit clear, input int
       end
     end
     begin
-      for (int unsigned i = 0; i < 2 * ift_period && meet_clear_toggles == toggles; i++) begin
+      for (int unsigned i = 0; i < 2 * ift_period && meet_toggles == toggles; i++) begin
         @(posedge clk);
       end
     end
@@ -918,13 +908,13 @@ task automatic meet_clear_slice(input int unsigned k, input bit clear, input int
   wait_cycles(MEET_CLEAR_READ_DELAY);
 
   // placement at the pins
-  if (meet_clear_toggles - toggles != 1) begin
-    fail($sformatf("%s: %0d o_if_toggle changes in the slice", what, meet_clear_toggles - toggles));
+  if (meet_toggles - toggles != 1) begin
+    fail($sformatf("%s: %0d o_if_toggle changes in the slice", what, meet_toggles - toggles));
     return;
   end
-  if (meet_clear_toggle_edge != predicted) begin
+  if (meet_toggle_edge != predicted) begin
     fail($sformatf("%s: o_if_toggle changed at edge %0d, predicted %0d from the token request at edge %0d, so the offset is not the one swept",
-                   what, meet_clear_toggle_edge, predicted, request));
+                   what, meet_toggle_edge, predicted, request));
     return;
   end
   if (clear && meet_clear_access_edge != target) begin
@@ -954,7 +944,7 @@ task automatic meet_clear_slice(input int unsigned k, input bit clear, input int
   outcome = counted ? MEET_COUNTED : MEET_ZEROED;
   opened  = ift_open[a] - 1;
   $display("RESULT: %s: access phase at edge %0d, fence open at %0d, o_if_toggle at %0d, IF_SLICES %0d before and %0d after, IF_SESSIONS %0d before and %0d after, IF_STATUS 0x%08h, %s",
-           what, meet_clear_access_edge, opened, meet_clear_toggle_edge, slices_before, slices,
+           what, meet_clear_access_edge, opened, meet_toggle_edge, slices_before, slices,
            sessions_before, sessions, status, counted ? "clear first" : "completion first");
   if (slices > 1 || sessions > 1) begin
     fail($sformatf("%s: IF_SLICES %0d and IF_SESSIONS %0d after a clear in the slice", what,
@@ -994,10 +984,10 @@ task automatic meet_if_clear();
   ift_enable();
   for (int unsigned k = 0; k < ift_slices; k++) begin
     ift_pass_slices(k, 1, slices_done, 1'b1);
-    meet_clear_lead[k] = meet_clear_toggle_edge - (ift_req_rise[ift_consumed-1] - 1);
+    meet_clear_lead[k] = meet_toggle_edge - (ift_req_rise[ift_consumed-1] - 1);
     $display("RESULT: %s %0d: o_if_toggle %0d edges after the token request, %0d after the fence opening",
              meet_clear_slice_name(k), k, meet_clear_lead[k],
-             meet_clear_toggle_edge - (ift_open[ift_consumed-1] - 1));
+             meet_toggle_edge - (ift_open[ift_consumed-1] - 1));
   end
 
   // One sweep for each slice of the session, from early offsets to late
