@@ -69,9 +69,9 @@ always @(negedge clk) begin
   end
   if (pwr_req === 1'b1 && meet_pwr_q !== 1'b1) meet_pwr_rises++;
   if (otp_req === 1'b1 && otp_gnt === 1'b1 && otp_addr === otp_base) meet_otp_runs++;
-  if (psel === 1'b1 && penable === 1'b1 && pwrite === 1'b1) meet_write_cycle = cycle;
-  if (psel === 1'b1 && penable === 1'b1 && pwrite === 1'b1 && paddr === REG_IF_CLEAR) begin
-    meet_clear_access_edge = ift_edge();
+  if (psel === 1'b1 && penable === 1'b1 && pwrite === 1'b1) begin
+    meet_write_cycle = cycle;
+    if (paddr === REG_IF_CLEAR) meet_clear_access_edge = ift_edge();
   end
   meet_busy_q   = busy;
   meet_toggle_q = if_toggle;
@@ -898,11 +898,7 @@ task automatic meet_clear_slice(input int unsigned k, input bit clear, input int
         ift_write(REG_IF_CLEAR, 32'h1);
       end
     end
-    begin
-      for (int unsigned i = 0; i < 2 * ift_period && meet_toggles == toggles; i++) begin
-        @(posedge clk);
-      end
-    end
+    meet_wait_toggle(what, toggles);
   join
   ift_next_end(what);
   wait_cycles(MEET_CLEAR_READ_DELAY);
